@@ -1,0 +1,189 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and who were given only the requirements and the plan. Each finding below
+came with a concrete failing case. The plan was fixed for every finding, and each
+has a test or run that covers it. The second table holds the cases of a later
+review of the plan and the requirements, in which nothing was run.
+
+Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At a channel latency of 400 cycles, a 128-flit replay buffer and a
+       2,560-slot receive buffer cover round trips of only 256 and 341 cycles,
+       so the link cannot pass 40 to 75% of its capacity.
+     - high
+     - Replay buffer of 512 flits with 10-bit sequence numbers, receive buffer
+       of 1,024 rows of 8 slots (8,064 credited slots), 13-bit credit counts.
+     - ``uc1_random`` and ``review_replay_sizing`` at L = 200 and 400
+   * - 2
+     - Go-back-N with one corrupted flit in 1,000 resends a whole round trip per
+       error, which bounds lossy throughput near 70% at L = 400 and 82% at
+       L = 200, under the 85% target.
+     - high
+     - None is possible within go-back-N. The figure is measured and listed as a
+       known miss.
+     - use case 2 throughput test (not built yet)
+   * - 3
+     - Two grants in one cycle to 17-slot messages of two VCs charged to a
+       shared pool with 20 credits left send 34 slots and overflow the
+       receiver. Two ports of one VC against its reserved pool or cap, and
+       back-to-back grants while the debit lags, do the same.
+     - high
+     - Eligibility from registered state minus the grants in flight, debit in
+       the grant cycle, and two grants on one pool or cap only when the
+       registered credit covers both at their largest size.
+     - ``tx_packer`` unit test (directed contention case), receive buffer
+       overflow assertion, ``tbl_credit_pipe`` model
+   * - 4
+     - A half-range modular compare rejects every sync once a VC has more than
+       4,096 slots outstanding, so credits lost with corrupted flits are never
+       restored.
+     - high
+     - A sync value S is accepted when (S - R) mod 8192 <= (C - R) mod 8192.
+     - ``credit`` unit test (above half range), ``tbl_link_msgs`` model
+   * - 5
+     - A sync flit that also carries a delta, or a sync right behind a credit
+       flit whose updates are still being applied, over-credits the sender by up
+       to 510 slots. A credit flit that reports one pair in slot 0 and in its
+       payload reports it twice.
+     - high
+     - Sync and init flits carry no slot-0 credit fields, a credit flit's
+       updates come from one selection, and the tracker applies credit
+       information in flit order.
+     - ``credit`` unit test (sync while deltas pend, sync after a credit flit),
+       ``tbl_link_msgs`` model
+   * - 6
+     - After one side is reset under traffic, the old peer's flits still in the
+       channel and their credit fields are taken by the reset side.
+     - high
+     - A side that initializes ignores every flit until the peer's init, and
+       counters restart at init. Init flits carry no credit fields.
+     - ``tbl_link_msgs`` model, ``rx`` unit test (link control); reset under
+       traffic at the top level is not built yet
+   * - 7
+     - Init-ack flits still in the channel reach a side that has just come up,
+       which takes them as a peer reset, and so on forever. A single corrupted
+       init-ack keeps the peer down.
+     - high
+     - Only an init flit with init-ack clear means a peer reset, init-ack flits
+       are ignored while up, and a side comes up on any good flit with the
+       link-up bit set.
+     - ``tbl_link_msgs`` model, ``rx`` unit test (link control)
+   * - 8
+     - A reset between beat 0 and beat 1 of a flit, or one that ends on an odd
+       cycle, leaves the receiver pairing beats one off, so every flit fails its
+       CRC.
+     - high
+     - A start-of-flit bit on every PCS beat. The receiver aligns on it and drops
+       a half-assembled flit.
+     - ``rx`` unit test (mid-flit restart)
+   * - 9
+     - Eight 1-slot messages on eight VCs whose tail rows hold 7 slots fill
+       eight rows in one beat. With one tail row per VC and four single-port
+       banks, slots are lost.
+     - high
+     - A row-write queue of 8 rows, free lists per bank, writes to banks that no
+       consumer reads, and an assertion that the queue never overflows.
+     - ``rxbuf`` unit test (directed pattern under consumer reads)
+   * - 10
+     - With 256 tags per port for every transfer and 32 KB of read data per
+       port, 256-byte reads reach 512 in flight and 64-byte writes at 90% of the
+       link need 1,418, so use cases 1 and 4 miss.
+     - high
+     - Each read tag owns a 256-byte read-data slot (64 KB per port). Writes take
+       no read tag and are tracked in order per port, 1,024 pieces per port.
+     - ``review_replay_sizing`` (reads at L = 400); use case 4 is not built yet
+   * - 11
+     - One HBM port takes one address and one beat per cycle, so streamed 64-byte
+       transfers arriving at 1.5 per cycle are held to about 67% of the link.
+     - medium
+     - The inbound bridge merges address-contiguous requests of one source and
+       class that are adjacent in their VC into bursts of up to 256 bytes.
+     - ``review_hbm_merge``, ``uc1_stream64``
+   * - 12
+     - Credit compare, two picks and the counter update in one cycle over 20
+       sources take about 3.7 ns against 2.22 ns.
+     - high
+     - Registered eligibility bits, a conservative second grant and deficits
+       with overdraft, so the pick is register to find-first to register.
+     - synthesis and timing of the endpoint (not run yet)
+
+One remark needs no change to the design. No single cap suits both one busy VC
+at 90% of the link (a cap of at least about 5,700 slots) and isolation with the
+other VCs at 95% of their share (at most about 2,500). Caps are registers, and
+each test states the caps it programs.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Behind a switch, write responses matched by order per (port, class) are
+       given to the wrong write when two destinations answer out of order, and a
+       response header without dies cannot be routed back to one of two
+       requesters using the same port and tag.
+     - high
+     - Source and destination dies and a tag in every request and response.
+       Write responses are matched by their 10-bit write tag.
+     - ``axi_out`` unit test (write responses out of order)
+   * - R2
+     - A side reset shortly after the link came up takes the peer's init-ack
+       flits still in the channel, comes up at once, and accepts the old
+       session's data, so about 155 flits are lost silently.
+     - high
+     - After every reset or restart a side ignores all received flits for a
+       quiet period longer than the round trip (``INIT_QUIET``).
+     - ``rx`` unit test (stale init-ack after reset), ``tbl_link_msgs`` model
+   * - R3
+     - In the switch build, consumers released together read all four banks
+       every cycle, so the row-write queue finds no free bank, fills, and an
+       acknowledged row is lost.
+     - high
+     - A waiting row write takes priority on one bank with a free row, and that
+       bank's consumer waits for the cycle.
+     - ``rxbuf`` unit test (released streams)
+   * - R4
+     - With acks starting at zero and freeing every flit up to the acked number,
+       a corrupted first data flit is freed before it arrives and the link fails
+       after the retry limit.
+     - high
+     - The ack is the next expected sequence number, starting at 0, and frees
+       only the flits before it.
+     - ``replay`` unit test (first data flit lost), ``tbl_link_msgs`` model
+   * - R5
+     - Merging contiguous requests across an aligned 256-byte block makes HBM
+       bursts that cross a 4 KB boundary, which AXI4 forbids.
+     - medium
+     - Merge only requests that lie in one aligned 256-byte block.
+     - ``axi_in`` unit test, ``review_hbm_merge`` (4 KB check in the HBM model)
+   * - R6
+     - Saturated 256-byte reads from four ports with weights 1:1:2:4 each get 25%
+       of the bytes, because one-slot requests never compete at the weighted
+       arbiter and queue in order at the remote request VC.
+     - high
+     - Read headers are queued per source port and class at the inbound bridge
+       and issued by deficit-weighted arbitration on response bytes with the
+       port weights.
+     - not built yet; use case 4 with reads

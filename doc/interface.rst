@@ -1,0 +1,549 @@
+Tablas-SUL interface specification
+==================================
+
+Tablas-SUL moves AXI4 loads and stores between two dies, or between a die and a
+scale-up switch, over one 400 Gb/s link in each direction. It runs on one clock
+(``clk``, 450 MHz) with one active-low asynchronous reset (``rst_n``). Traffic is
+carried in 256-byte flits over eight credited virtual channels (VCs): a request
+VC and a response VC for each of four traffic classes. Every flit is protected
+by a CRC-32 and by go-back-N replay. The receiver keeps a shared receive buffer
+with a reserved pool per VC and a shared pool, and returns credits to the sender
+as deltas with periodic absolute resynchronization.
+
+Two builds share the link layer. The endpoint build (``tbl_endpoint``) has four
+AXI4 subordinate ports on which local requesters issue remote loads and stores,
+and one AXI4 manager port on which requests from the peer reach local memory
+(HBM). The switch-port build (``tbl_switch_port``) replaces both bridges with
+eight per-VC message streams in each direction toward a switch crossbar.
+
+This document gives everything that is seen at the ports and registers. The
+numbers in it are the ones tests must use.
+
+Clock and reset
+---------------
+
+Every port is synchronous to the rising edge of ``clk``. ``rst_n`` is
+asynchronous on assertion and must be released synchronously to ``clk``. While
+``rst_n`` is low, every ready and valid output of the block is low, so no port
+accepts or offers a transfer. In the first cycle after ``rst_n`` rises, every
+AXI, APB and stream port accepts its first transfer. Requests taken before the
+link is up are held until it is up.
+
+A reset of one instance while its peer runs is seen by the peer as a peer reset
+(see `Link initialization`_). Reset values of the registers are given in the
+register map.
+
+Endpoint ports
+--------------
+
+The four subordinate ports are packed into flat vectors. Port ``p`` of a field
+of width ``W`` is the slice ``[W*p+W-1:W*p]``.
+
+AXI4 subordinate ports (remote loads and stores)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  =====  =========  ==============================================
+Signal             Dir    Width      Meaning
+=================  =====  =========  ==============================================
+``s_axi_awvalid``  in     4          write address valid, one bit per port
+``s_axi_awready``  out    4          write address ready
+``s_axi_awid``     in     4 x 6      write ID
+``s_axi_awaddr``   in     4 x 48     byte address in the destination's space
+``s_axi_awlen``    in     4 x 8      beats minus one
+``s_axi_awsize``   in     4 x 3      bytes per beat, 1 to 64
+``s_axi_awburst``  in     4 x 2      FIXED (0), INCR (1), WRAP (2)
+``s_axi_awqos``    in     4 x 4      traffic class is ``awqos[3:2]``
+``s_axi_awuser``   in     4 x 8      destination die
+``s_axi_wvalid``   in     4          write data valid
+``s_axi_wready``   out    4          write data ready
+``s_axi_wdata``    in     4 x 512    write data
+``s_axi_wstrb``    in     4 x 64     byte strobes
+``s_axi_wlast``    in     4          last beat of the burst
+``s_axi_bvalid``   out    4          write response valid
+``s_axi_bready``   in     4          write response ready
+``s_axi_bid``      out    4 x 6      write response ID
+``s_axi_bresp``    out    4 x 2      OKAY, SLVERR or DECERR
+``s_axi_arvalid``  in     4          read address valid
+``s_axi_arready``  out    4          read address ready
+``s_axi_arid``     in     4 x 6      read ID
+``s_axi_araddr``   in     4 x 48     byte address
+``s_axi_arlen``    in     4 x 8      beats minus one
+``s_axi_arsize``   in     4 x 3      bytes per beat
+``s_axi_arburst``  in     4 x 2      burst type
+``s_axi_arqos``    in     4 x 4      traffic class is ``arqos[3:2]``
+``s_axi_aruser``   in     4 x 8      destination die
+``s_axi_rvalid``   out    4          read data valid
+``s_axi_rready``   in     4          read data ready
+``s_axi_rid``      out    4 x 6      read ID
+``s_axi_rdata``    out    4 x 512    read data
+``s_axi_rresp``    out    4 x 2      response of this beat
+``s_axi_rlast``    out    4          last beat of the burst
+=================  =====  =========  ==============================================
+
+AXI4 manager port to local HBM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The manager port carries the peer's requests to local memory. Every burst is
+INCR with ``axsize`` = 7 (128 bytes per beat), starts at the 16-byte aligned
+address of its first data slot, is at most 256 bytes long and never leaves one
+aligned 256-byte block, so it never crosses a 4 KB boundary.
+
+=================  =====  ======  ==================================================
+Signal             Dir    Width   Meaning
+=================  =====  ======  ==================================================
+``m_axi_awvalid``  out    1       write address valid
+``m_axi_awready``  in     1       write address ready
+``m_axi_awid``     out    4       ``{source port, class}`` of the request
+``m_axi_awaddr``   out    48      byte address
+``m_axi_awlen``    out    8       0 or 1
+``m_axi_awsize``   out    3       always 7
+``m_axi_awburst``  out    2       always INCR
+``m_axi_wvalid``   out    1       write data valid
+``m_axi_wready``   in     1       write data ready
+``m_axi_wdata``    out    1024    write data
+``m_axi_wstrb``    out    128     byte strobes
+``m_axi_wlast``    out    1       last beat
+``m_axi_bvalid``   in     1       write response valid
+``m_axi_bready``   out    1       write response ready
+``m_axi_bid``      in     4       write response ID
+``m_axi_bresp``    in     2       write response
+``m_axi_arvalid``  out    1       read address valid
+``m_axi_arready``  in     1       read address ready
+``m_axi_arid``     out    4       ``{source port, class}``
+``m_axi_araddr``   out    48      byte address
+``m_axi_arlen``    out    8       0 or 1
+``m_axi_arsize``   out    3       always 7
+``m_axi_arburst``  out    2       always INCR
+``m_axi_rvalid``   in     1       read data valid
+``m_axi_rready``   out    1       read data ready
+``m_axi_rid``      in     4       read ID
+``m_axi_rdata``    in     1024    read data
+``m_axi_rresp``    in     2       read response
+``m_axi_rlast``    in     1       last beat
+=================  =====  ======  ==================================================
+
+APB4 register port and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  =====  =====  ======================================================
+Signal       Dir    Width  Meaning
+===========  =====  =====  ======================================================
+``psel``     in     1      select
+``penable``  in     1      access phase
+``pwrite``   in     1      write
+``paddr``    in     12     byte address, bits [1:0] ignored
+``pwdata``   in     32     write data
+``pstrb``    in     4      byte lanes written
+``pprot``    in     3      ignored
+``prdata``   out    32     read data
+``pready``   out    1      always high out of reset, so there are no wait states
+``pslverr``  out    1      error on an unmapped address
+``irq``      out    1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+===========  =====  =====  ======================================================
+
+PCS interface
+~~~~~~~~~~~~~
+
+A flit is sent as two 1,024-bit beats, beat 0 first. ``pcs_tx_sof`` and
+``pcs_rx_sof`` mark beat 0. Beats of one flit need not be in consecutive cycles.
+The receiver restarts a flit on every beat that has the start-of-flit bit set,
+and drops a beat 1 that has no beat 0 before it, so a reset or a lost beat
+between the two beats of a flit costs only that flit.
+
+================  =====  =====  =================================================
+Signal            Dir    Width  Meaning
+================  =====  =====  =================================================
+``pcs_tx_valid``  out    1      transmit beat valid
+``pcs_tx_ready``  in     1      the PCS takes the beat
+``pcs_tx_sof``    out    1      the beat is beat 0 of a flit
+``pcs_tx_data``   out    1024   beat
+``pcs_rx_valid``  in     1      receive beat valid (no backpressure)
+``pcs_rx_sof``    in     1      the beat is beat 0 of a flit
+``pcs_rx_data``   in     1024   beat
+================  =====  =====  =================================================
+
+Switch-port streams
+-------------------
+
+In the switch-port build, ``tbl_switch_port`` has the PCS, APB and interrupt
+ports of the endpoint and, in place of the AXI ports, one message stream per VC
+in each direction. A stream beat carries up to eight 16-byte slots of one
+message, in place (slot ``k`` at bits ``[128k+127:128k]``), with ``nslots``
+valid slots starting at slot 0. The first beat of a message has ``sop`` set and
+starts with the header slot. Every beat except the last of a message is full.
+
+==================  =====  ========  ==============================================
+Signal              Dir    Width     Meaning
+==================  =====  ========  ==============================================
+``sw_tx_valid``     in     8         a message beat toward the link, per VC
+``sw_tx_ready``     out    8         the link takes the beat
+``sw_tx_data``      in     8 x 1024  beat
+``sw_tx_nslots``    in     8 x 4     valid slots, 1 to 8
+``sw_tx_sop``       in     8         first beat of a message
+``sw_tx_eop``       in     8         last beat of a message
+``sw_rx_valid``     out    8         a message beat from the link, per VC
+``sw_rx_ready``     in     8         the crossbar takes the beat
+``sw_rx_data``      out    8 x 1024  beat
+``sw_rx_nslots``    out    8 x 4     valid slots
+``sw_rx_sop``       out    8         first beat of a message
+``sw_rx_eop``       out    8         last beat of a message
+==================  =====  ========  ==============================================
+
+The link takes a message only once it has all of its beats, and arbitrates
+across the VCs with the VC weights. A stream whose ready is held low stops only
+its own VC, and only once that VC holds its cap of the shared pool.
+
+Flit format
+-----------
+
+A flit is 2,048 bits made of 16 slots of 128 bits. Slot ``s`` is flit bits
+``[128s+127:128s]``. Beat 0 holds slots 0 to 7 and beat 1 slots 8 to 15. Byte
+``i`` of the flit is bits ``[8i+7:8i]``. Slot 0 is the control slot and slots 1
+to 15 carry payload.
+
+Slot 0
+~~~~~~
+
+==========  =========================================================================
+Bits        Field
+==========  =========================================================================
+[2:0]       flit type: 0 idle, 1 data, 2 credit, 3 sync, 4 init
+[3]         link-up, set in every flit sent by a side that is up
+[4]         init-ack, in init flits
+[5]         NAK, in data, idle and credit flits
+[7:6]       zero
+[17:8]      sequence number, in data flits (zero in the others)
+[27:18]     ack, the sender's next expected sequence number (data, idle, credit)
+[31:28]     zero
+[44:32]     credit update 0, in data and idle flits
+[57:45]     credit update 1, in data and idle flits
+[63:58]     zero
+[93:64]     slot kinds, 2 bits for each payload slot ``s`` at ``[64+2(s-1)+:2]``
+[95:94]     zero
+[127:96]    CRC-32
+==========  =========================================================================
+
+A credit update field is 13 bits: bit 0 valid, bits [3:1] VC, bit 4 pool (0
+reserved, 1 shared), bits [12:5] a count of 1 to 255 slots.
+
+The slot kinds are 0 empty, 1 header, 2 data and 3 strobe. Payload slots of
+control flits are empty by kind.
+
+The CRC is the IEEE 802.3 CRC-32 exactly as Python ``zlib.crc32`` computes it,
+over the 256 bytes of the flit in byte order with bytes 12 to 15 (the CRC field)
+taken as zero. The CRC field holds the result with its least significant byte in
+byte 12. The vectors in ``dv/tests/cases/crc_vectors.txt`` are generated this
+way.
+
+Flit types
+~~~~~~~~~~
+
+Data flits carry messages in slots 1 to 15. They are the only sequenced flits,
+and the only ones kept for replay. Idle, credit, sync and init flits are control
+flits, which are never sequenced or replayed.
+
+A credit flit carries no slot-0 credit updates. Its slot 1 holds one 8-bit
+count for every (VC, pool) pair: byte ``i`` of slot 1 is the count of pair
+``i = 2 x VC + pool``, and zero means no update. All 16 counts come from one
+selection, so a pair never appears twice.
+
+A sync flit carries the cumulative freed count of every (VC, pool) pair, 13 bits
+each in 16-bit lanes: pairs 0 to 7 in lanes 0 to 7 of slot 1 (lane ``j`` at
+slot bits ``[16j+12:16j]``), and pairs 8 to 15 in lanes 0 to 7 of slot 2. It
+carries no ack and no credit updates.
+
+An init flit carries the sender's receive-buffer sizes: slot 1 lane ``v`` is the
+reserved pool of VC ``v`` (64 slots), and slot 2 lane 0 is the shared pool
+(7,552 slots). It carries no ack and no credit updates.
+
+Messages
+--------
+
+A message is one header slot, zero to two strobe slots and zero to sixteen data
+slots, in that order. Its slots are contiguous in the flit's slot stream, and a
+message may continue into the next data flit. The data of one message lies in
+one aligned 256-byte block, so a message has at most 19 slots. A streamed 64-byte
+write is five slots, three to a flit.
+
+Header slot
+~~~~~~~~~~~
+
+=========  ==========================================================================
+Bits       Field
+=========  ==========================================================================
+[1:0]      opcode: 0 read request, 1 write request, 2 read response, 3 write response
+[4:2]      VC: request VCs 0 to 3 are classes 0 to 3, response VCs 4 to 7 likewise
+[5]        pool charged at the receiver (0 reserved, 1 shared)
+[10:6]     data slots that follow, 0 to 16 (0 for read requests and write responses)
+[11]       partial write: strobe slots follow the header
+[13:12]    source port of the requester
+[23:14]    tag: read tag in [21:14], or 10-bit write tag
+[31:24]    source die (requests: the requester's ``DIE_ID``; responses: the responder's)
+[39:32]    destination die (requests: ``AxUSER``; responses: the request's source die)
+[41:40]    response status, in responses
+[46:42]    read requests: data slots of the response, 1 to 16
+[95:48]    address of the first data slot, 16-byte aligned
+[127:96]   zero
+=========  ==========================================================================
+
+A response copies the port, tag and address of its request. A read response
+has as many data slots as its request asked for. A write request covers the
+16-byte slots that its bytes touch. If any byte of a covered slot is not
+written, the message carries strobe slots: one when it has up to eight data
+slots, two otherwise. Strobe bit ``16d+b`` enables byte ``b`` of data slot
+``d``, and strobe slot ``k`` holds bits ``[128k+127:128k]`` of that vector.
+
+Source and destination dies, and a tag in every response, let a switch route
+each response back to its requester and let the requester match write
+responses by tag rather than by order.
+
+Flow control
+------------
+
+Pools and credits
+~~~~~~~~~~~~~~~~~
+
+The receive buffer has 1,024 rows of eight slots. Each VC has a reserved pool of
+64 slots, and all VCs share a pool of 7,552 slots. The sender keeps, for every
+(VC, pool) pair, a consumed count C and a returned count R, both modulo 8,192.
+The credits available in a pair are its size minus ``(C - R) mod 8192``, where
+the size comes from the peer's init flit.
+
+A message is sent only when one pool holds credits for all its slots. The
+sender takes the VC's reserved pool if it covers the message, or else the shared
+pool if it covers the message and the VC's shared slots in use plus the message
+stay within the VC's cap (``VC_CAP``). The chosen pool is written into the
+header, and the receiver charges the message to it. A message never needs more
+than 19 slots, so every VC can make progress through its reserved pool even when
+the shared pool is empty.
+
+Credit return
+~~~~~~~~~~~~~
+
+The receiver counts, per pair, the slots freed by its consumers (F) and the
+slots it has reported (P). Pending slots are reported as deltas in the credit
+fields of data and idle flits. A pair becomes due when its pending count reaches
+the threshold of ``CREDIT_CFG``, or when it has been pending for the timer of
+``CREDIT_CFG``. The two due pairs that have waited longest go into slot 0. When
+more pairs are due than slot 0 can carry, a credit flit carries every pending
+pair.
+
+Every ``SYNC_INTERVAL`` flits the receiver sends a sync flit with every F, and
+sets every P to F when it builds it. The sender applies credit information in
+flit order from every flit with a good CRC, whatever its sequence number. A delta
+adds to R. A sync value S replaces R only when ``(S - R) mod 8192 <= (C - R) mod
+8192``. Otherwise the sync value is counted in the sync error counter and
+ignored. A delta lost with a corrupted flit is therefore restored by the next
+good sync, and a lost sync by the one after. At the moment a sync is applied
+with no update in flight, the sender's view of each pair equals the receiver's
+free space exactly.
+
+Link protocol
+-------------
+
+Sequence numbers and acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Data flits carry a 10-bit sequence number, starting at 0 when the link comes up.
+The sender keeps every data flit until it is acknowledged, at most 512 at a
+time. The ack field of data, idle and credit flits is the next sequence number
+that the receiver expects. An ack frees every kept flit before that number, so
+an ack of 0 right after initialization frees nothing. An ack outside the window
+of kept flits is ignored.
+
+The receiver accepts a data flit only when its sequence number is the one it
+expects. A flit from the 512 before it is a duplicate and is dropped silently.
+Any other number is a gap: the flit is dropped, the sequence error counter
+counts it, and the receiver sends a NAK once. It sends no further NAK until the
+expected flit arrives. A NAK asks for go-back-N from its ack field.
+
+Replay
+~~~~~~
+
+On a NAK, or when ``REPLAY_TIMEOUT`` cycles pass with flits kept and no ack
+progress, the sender resends every kept flit from the oldest, in order. New data
+flits wait until the replay is done. A replayed flit keeps its sequence number
+and payload, and gets a freshly built slot 0 (ack, NAK and credit fields) and
+CRC. A NAK or timeout during a replay starts it again from the oldest kept flit.
+``RETRY_LIMIT`` consecutive timeouts without progress declare the link failed.
+
+Order of flits
+~~~~~~~~~~~~~~
+
+The sender sends a flit on every pair of beats the PCS accepts. It picks, in
+this order: an init flit while initializing, a replayed flit, a due sync flit, a
+due credit flit, a new data flit, and an idle flit when nothing else is due.
+
+Link initialization
+~~~~~~~~~~~~~~~~~~~
+
+After reset, a link failure, a software restart (``LINK_CTRL``) or a peer reset,
+a side initializes. It discards its kept flits, empties its receive buffer, sets
+every sequence number, ack and credit counter to zero, and then waits
+``INIT_QUIET`` cycles, in which it ignores every flit it receives. This quiet
+period must be longer than the round trip of the channel, so that nothing sent
+by the peer before it saw this side's init can be taken as part of the new
+session. The reset value, 1,024 cycles, covers channels of up to 400 cycles
+each way.
+
+From the start of initialization a side sends init flits with init-ack clear.
+After the quiet period, once it receives the peer's init flit, it sends init
+flits with init-ack set. It becomes up when it receives an init flit with
+init-ack set, or any good flit with the link-up bit set. From then on the
+sender's credits are the sizes in the peer's init flit.
+
+A side that is up takes an init flit with init-ack clear as a peer reset, and
+ignores init flits with init-ack set. Because the channel keeps order,
+everything after the peer's init belongs to the new session.
+
+Outbound transactions
+---------------------
+
+Splitting and classes
+~~~~~~~~~~~~~~~~~~~~~
+
+A burst is split into pieces of at most 256 bytes that do not cross a 256-byte
+boundary. A WRAP burst is split where it wraps. Narrow transfers are carried at
+their byte addresses. A FIXED burst is not sent: a read returns ``arlen + 1``
+beats of zero data with SLVERR, and a write takes its data beats and returns
+SLVERR.
+
+The traffic class is ``AxQOS[3:2]``. Requests with one AXI ID on one port always
+travel on one VC. A request whose ID still has requests outstanding on another
+class waits until they complete, and then changes class.
+
+Reads
+~~~~~
+
+Each read piece takes one of the port's 256 read tags, and the tag owns a
+256-byte slot of the port's read-data buffer. Read response data is moved into
+that slot at link rate whatever ``s_axi_rready`` does, so a port that holds
+``RREADY`` low stops only its own new reads. A port has at most 256 read pieces
+outstanding and then holds ``ARREADY`` low.
+
+Writes
+~~~~~~
+
+Each write piece takes a 10-bit write tag, and a port tracks up to 1,024 pieces
+in request order. A burst's B response is returned once every piece has been
+answered, with the worst status of its pieces (the largest 2-bit code).
+
+Ordering and outcomes
+~~~~~~~~~~~~~~~~~~~~~
+
+================================================  ==================================================
+Case                                              Outcome
+================================================  ==================================================
+reads with one ID on one port                     R bursts in request order
+writes with one ID on one port                    B responses in request order
+one ID moving to another class                    waits for the ID's outstanding requests, so order holds
+different IDs on one port                         order free
+reads and writes on one port to one address       order free; a requester that needs order waits for B
+requests of different ports to one address        order free
+pieces of one burst at the HBM                    issued in request order within their class
+writes of one (port, class) at the HBM            issued and answered in request order
+merged HBM requests                               one burst, responses split back per message in order
+reads and writes of one (port, class) at the HBM  issued in their VC order
+================================================  ==================================================
+
+Inbound transactions
+--------------------
+
+Request messages are taken from the request VCs and issued to HBM in the order
+of each VC, with the AXI ID ``{source port, class}``. At most 256 transactions
+are outstanding, and at most ``CLASS_LIMIT[c]`` of class ``c``, so a class whose
+responses stall cannot take all 256. A read is issued only once the 32 KB
+response staging buffer has room for its data, so read data never waits at the
+HBM port.
+
+Address-contiguous requests of one source port and class that sit next to each
+other in their VC are merged into one HBM burst when they all lie in one aligned
+256-byte block. The response is split back into one message per request.
+Responses return on the response VC of the request's class with the responder's
+``DIE_ID`` as source die.
+
+Registers
+---------
+
+All registers are 32 bits wide. Unused bits read as zero. A write to a read-only
+register is ignored. An access to an address not in this table completes with
+``pslverr`` and reads as zero.
+
+=========  ==================  ======  ===========  =================================================
+Address    Name                Access  Reset        Fields
+=========  ==================  ======  ===========  =================================================
+0x000      ID                  RO      0x54424C01   block identifier
+0x004      LINK_CTRL           W       0            bit 0: write 1 to restart the link (reads 0)
+0x008      LINK_STATUS         RO      0x2          bit 0 up, bit 1 initializing, bit 2 failed
+0x00C      DIE_ID              RW      0            [7:0] this die's ID
+0x010      IRQ_STATUS          W1C     0            one bit per interrupt source
+0x014      IRQ_ENABLE          RW      0            one bit per interrupt source
+0x020      VC_WEIGHT_LO        RW      0x01010101   byte ``v`` is the weight of VC ``v``, VCs 0 to 3
+0x024      VC_WEIGHT_HI        RW      0x01010101   byte ``v-4`` is the weight of VC ``v``, VCs 4 to 7
+0x028      PORT_WEIGHT         RW      0x01010101   byte ``p`` is the weight of port ``p``
+0x040+4v   VC_CAP[v]           RW      7552         [12:0] shared slots VC ``v`` may hold
+0x060+4c   CLASS_LIMIT[c]      RW      256          [8:0] HBM transactions of class ``c``
+0x070      CREDIT_CFG          RW      0x00200010   [7:0] threshold in slots, [23:16] timer in cycles
+0x074      SYNC_INTERVAL       RW      512          [15:0] flits between sync flits
+0x078      REPLAY_TIMEOUT      RW      1500         [15:0] cycles without ack progress
+0x07C      RETRY_LIMIT         RW      8            [7:0] timeouts before the link fails
+0x080      INIT_QUIET          RW      1024         [15:0] cycles of the quiet period
+0x100      CNT_CRC             RC      0            flits with a bad CRC
+0x104      CNT_SEQ             RC      0            data flits dropped at a sequence gap
+0x108      CNT_REPLAY          RC      0            replays started
+0x10C      CNT_TIMEOUT         RC      0            replay timeouts
+0x110      CNT_SYNC            RC      0            sync values ignored by the accept rule
+0x114      CNT_PROTOCOL        RC      0            malformed messages and pool overflows
+=========  ==================  ======  ===========  =================================================
+
+Counters are 32 bits and saturate. Any write to a counter clears it. A weight of
+0 is taken as 1. Weights, caps and limits may be changed while traffic runs and
+take effect within a few cycles. The link reads ``INIT_QUIET`` when
+initialization starts.
+
+Interrupts
+~~~~~~~~~~
+
+A bit of ``IRQ_STATUS`` is set by its event and cleared by writing 1 to it.
+``irq`` is high while any enabled bit is set.
+
+===  ==========  ========================================================
+Bit  Name        Set by
+===  ==========  ========================================================
+0    CRC         a flit with a bad CRC
+1    SEQ         a data flit dropped at a sequence gap
+2    REPLAY      a replay started
+3    TIMEOUT     a replay timeout
+4    SYNC        a sync value ignored by the accept rule
+5    PROTOCOL    a malformed message or a pool overflow at the receiver
+6    LINK_FAIL   the retry limit was reached and the link failed
+7    PEER_RESET  an init flit with init-ack clear while up
+8    LINK_UP     the link came up
+===  ==========  ========================================================
+
+Errors
+------
+
+==============================  ===============================================  ========================================
+Error                           Action                                           Seen at the ports
+==============================  ===============================================  ========================================
+CRC error                       flit dropped whole, replay covers data flits     ``CNT_CRC``, IRQ bit 0
+sequence gap                    flit dropped, one NAK, go-back-N at the peer     ``CNT_SEQ``, IRQ bit 1, later
+                                                                                 ``CNT_REPLAY`` at the peer
+duplicate data flit             dropped silently                                 nothing
+replay timeout                  go-back-N from the oldest kept flit              ``CNT_TIMEOUT``, IRQ bits 2 and 3
+retry limit reached             link failed, side initializes again              ``LINK_STATUS.failed``, IRQ bit 6; every
+                                                                                 outstanding AXI transaction ends with
+                                                                                 SLVERR
+peer reset                      kept flits discarded, receive buffer emptied,    IRQ bit 7; outstanding AXI transactions
+                                side initializes again                           end with SLVERR; HBM responses of
+                                                                                 earlier requests are dropped
+sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
+pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
+malformed header or slot kinds  slots dropped to the next header                 ``CNT_PROTOCOL``, IRQ bit 5
+FIXED burst                     not sent                                         SLVERR on B or on every R beat
+HBM error response              carried back in the response message             the same code on B or R
+==============================  ===============================================  ========================================
+
+After a peer reset or a link failure, requests taken at the AXI ports are held
+until the link is up again and are then sent in the new session.

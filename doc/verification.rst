@@ -1,0 +1,129 @@
+Verification plan
+=================
+
+The block is verified at two levels. The hardest units have testbenches of
+their own, and the endpoint is tested as a pair of instances joined back to back
+through a model of the PCS and the channel. Every testbench is self-checking,
+runs on fixed seeds from a random initial state, and ends on a cycle watchdog if
+it stops making progress. Expected values come from models written from
+``doc/interface.rst``, never from the design. The protocol itself is checked
+before its RTL by two Murphi models.
+
+``make test`` builds and runs every test in ``dv/tests/tests.txt`` in both
+simulators (see ``tools/README.rst``) and prints one line per test and a closing
+count. A test that is listed in ``dv/tests/known_failures.txt`` still runs. Its
+failure is reported as known and does not fail the run, and the README lists it
+with its reason.
+
+Top-level testbench
+-------------------
+
+The testbench in ``dv/tb/`` joins two endpoints through a channel model with a
+latency of 200 to 400 cycles in each direction. The channel can corrupt one flit
+in N by flipping a bit and can drop bursts of flits. Each endpoint has four AXI4
+requester models that issue random 64 to 256 byte reads and writes with random
+IDs, QoS, burst types and backpressure, and an HBM model with random latency
+that reorders responses across IDs.
+
+The reference model is a transaction-level model of the peer's memory and of
+the ordering rules of the specification. Every read returns the bytes its peer's
+memory holds, every B and R response is checked for ID, status, beat count and
+order, and nothing may be lost, duplicated or reordered where the specification
+fixes the order. Requesters use their own address ranges, and an address is read
+back only after its write has been answered, so every expected value is defined.
+
+Measured figures
+----------------
+
+======================================  =======  ==========================================
+Figure                                  Target   Measured by
+======================================  =======  ==========================================
+flit capacity used, use case 1          >= 90%   ``uc1_random`` at L = 200 and L = 400
+flits with three streamed 64 B writes   >= 95%   ``uc1_stream64``
+lossy throughput, use case 2            >= 85%   use case 2 test (not built yet)
+standalone credit flits                 <= 1%    use case 5 test (not built yet)
+freed slot to credit at the sender      <= 64 +  use case 5 test (not built yet)
+                                        L
+each port's share under 1:1:2:4         +-3%     use case 4 test (not built yet)
+other ports and VCs under isolation     >= 95%   use case 3 test (not built yet)
+======================================  =======  ==========================================
+
+Each test prints its figure beside the target. A figure below its target is
+listed in the README's known issues with the test that measured it.
+
+Scenarios
+---------
+
+=========================  ================================================================
+Test                       Scenario
+=========================  ================================================================
+``uc1_random``             random reads and writes of 64 to 256 bytes on all ports of both
+                           instances, every byte and response checked
+``uc1_stream64``           every port streams 64-byte full writes and reads them back
+``review_replay_sizing``   reads and writes at L = 400, link use against the 90% target
+``review_hbm_merge``       streamed 64-byte writes and reads through the HBM port, every
+                           HBM burst inside one aligned 256-byte block
+``fixed_burst``            FIXED bursts answered with SLVERR, nothing sent
+``same_id_class_change``   one ID alternating between classes keeps its order
+``reset_first_cycle``      no port accepts a transfer in reset, and every port takes an
+                           access in the first cycle after reset
+=========================  ================================================================
+
+Unit tests
+----------
+
+===============  ===================================================================
+Test             What it checks
+===============  ===================================================================
+``crc_vectors``  the CRC of both beats against vectors from Python ``zlib.crc32``
+``tx_packer``    every message once, intact and in source order; kinds and pool bits;
+                 no pool or cap exceeded, including two grants on one pool; packing
+                 of streamed 64-byte writes; weighted shares
+``replay``       flit choice order, slot 0, CRC, go-back-N on NAK and timeout, retry
+                 limit, first data flit lost after initialization
+``rx``           alignment on the start-of-flit bit, CRC errors, duplicates, one NAK
+                 per gap, credit and sync forwarding, message boundaries, link
+                 initialization with quiet period, peer reset and stale init-ack
+``credit``       credit return and tracker through a lossy channel, exact view at
+                 sync, the accept rule above half range, sync behind a credit flit
+``rxbuf``        per-VC order, occupancy and overflow, the eight-rows-in-one-beat
+                 pattern, streams released together, flush
+``axi_out``      splitting, tags, read data order per ID, write responses out of
+                 order, FIXED, flush
+``axi_in``       merging within a 256-byte block, class limits, staging, responses
+``apb_regs``     reset values, access types, W1C, every interrupt source, counters
+===============  ===================================================================
+
+Corner cases
+------------
+
+The corner cases of the requirements and the reviews, with the test that covers
+each, are kept in ``doc/design_review.rst``. Those of the lossy link (a
+corrupted sync flit, counter wrap during a loss burst, a replay that starts
+while a credit flit is due, one or both sides reset under traffic, reset
+between the beats of a flit released on either cycle parity) are planned for the
+lossy-link tests, and are covered meanwhile at unit level where the table says
+so.
+
+Cover points
+------------
+
+The testbenches count these events and print the counts. A run that is meant to
+reach an event and does not is reported as a failure.
+
+* every flit type sent and received, and every slot kind
+* messages that continue into the next flit, and flits with three 64-byte writes
+* both pools charged, a VC at its cap, the shared pool empty
+* two grants in one cycle, and two grants on one pool in one cycle
+* every opcode, partial writes with one and two strobe slots
+* WRAP and narrow bursts, FIXED bursts, an ID changing class
+* merged HBM bursts, a class at its outstanding limit, staging full
+* the row-write queue holding more than four rows
+* a NAK, a replay timeout, a replay restarted, a sync rejected
+
+Protocol models
+---------------
+
+``model/`` holds two Murphi models, run by ``make model`` with rumur outside CI.
+What each model checks, its sizes, what it leaves out and what it found is given
+in ``model/README.rst``.
