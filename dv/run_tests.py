@@ -110,6 +110,8 @@ def main():
     parser.add_argument("--house-build", default=os.environ.get("HOUSE_SIM_LINT", ""))
     parser.add_argument("--house-run", default=os.environ.get("HOUSE_SIM_RUN", ""))
     args = parser.parse_args()
+    if not args.house_run:
+        parser.error("HOUSE_SIM_RUN is not set; run the tests through make")
 
     tests = [t for t in load_tests()
              if re.search(args.only, t["name"]) and (not args.sim or t["sim"] == args.sim)]

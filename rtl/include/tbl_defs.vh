@@ -1,6 +1,8 @@
 // Tablas-SUL shared definitions
 //
-// Included inside module bodies, so every name is a localparam.
+// Included inside module bodies, so every name is a localparam. Every unit
+// includes the whole set and uses only part of it.
+/* verilator lint_off UNUSEDPARAM */
 
 // Link geometry
 localparam integer TBL_SLOT_W = 128;
@@ -146,3 +148,5 @@ localparam [7:0] TBL_DEF_RETRY_LIMIT = 8'd8;
 localparam [15:0] TBL_DEF_INIT_QUIET = 16'd1024;
 localparam integer TBL_QUANTUM_SLOTS = 16;
 localparam integer TBL_CLOSE_WAIT = 4;
+
+/* verilator lint_on UNUSEDPARAM */

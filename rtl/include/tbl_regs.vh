@@ -1,4 +1,7 @@
 // Tablas-SUL register map
+//
+// Every unit that includes the map uses only part of it.
+/* verilator lint_off UNUSEDPARAM */
 
 localparam [11:0] TBL_REG_ID = 12'h000;
 localparam [11:0] TBL_REG_LINK_CTRL = 12'h004;
@@ -36,3 +39,5 @@ localparam integer TBL_IRQ_LINK_FAIL = 6;
 localparam integer TBL_IRQ_PEER_RESET = 7;
 localparam integer TBL_IRQ_LINK_UP = 8;
 localparam integer TBL_NUM_IRQ = 9;
+
+/* verilator lint_on UNUSEDPARAM */
