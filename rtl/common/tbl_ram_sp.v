@@ -76,7 +76,13 @@ module tbl_ram_sp #(
         end
       end
 
-      wire [PAD_W-1:0] rd_sel = rd_all[row_sel_q*PAD_W+:PAD_W];
+      wire [PAD_W-1:0] rd_sel;
+      if (ROWS > 1) begin : g_rdmux
+        assign rd_sel = rd_all[row_sel_q*PAD_W+:PAD_W];
+      end else begin : g_rdone
+        wire unused_row_sel = row_sel_q;
+        assign rd_sel = rd_all;
+      end
       assign rdata = rd_sel[WIDTH-1:0];
     end
   endgenerate
