@@ -1,4 +1,4 @@
-// tbl_axi_in
+// Inbound AXI bridge
 
 module tbl_axi_in (
     input wire clk,
@@ -55,33 +55,290 @@ module tbl_axi_in (
     input wire m_axi_rlast
 );
 
-  assign cn_req_valid = 1'b0;
-  assign cn_req_vc = {3{1'b0}};
-  assign cn_free_valid = 1'b0;
-  assign cn_free_vc = {3{1'b0}};
-  assign cn_free_pool = 1'b0;
-  assign cn_free_cnt = {5{1'b0}};
-  assign ib_src_valid = {4{1'b0}};
-  assign ib_src_row = {4096{1'b0}};
-  assign ib_src_nslots = {16{1'b0}};
-  assign ib_src_eom = {4{1'b0}};
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid = {4{1'b0}};
-  assign m_axi_awaddr = {48{1'b0}};
-  assign m_axi_awlen = {8{1'b0}};
-  assign m_axi_awsize = {3{1'b0}};
-  assign m_axi_awburst = {2{1'b0}};
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_wdata = {1024{1'b0}};
-  assign m_axi_wstrb = {128{1'b0}};
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid = {4{1'b0}};
-  assign m_axi_araddr = {48{1'b0}};
-  assign m_axi_arlen = {8{1'b0}};
-  assign m_axi_arsize = {3{1'b0}};
-  assign m_axi_arburst = {2{1'b0}};
-  assign m_axi_rready = 1'b0;
+  // Leave response VCs to the outbound bridge
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] ib_unused_avail = rb_vc_avail[7:4];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [1023:0] hd_row;
+  wire [2:0] hd_fst;
+  wire [3:0] hd_end;
+  wire [3:0] vc_rows;
+  wire [1:0] pr_vc;
+  wire [1:0] pr_vc_next;
+  wire pr_pop;
+  wire pr_adv;
+  wire [2:0] pr_fst_new;
+  wire [5:0] fr_add0;
+  wire [5:0] fr_add1;
+  wire [3:0] rq_class_ok;
+  wire rq_idx_ok_wr;
+  wire rq_idx_ok_rd;
+  wire rq_open_valid;
+  wire [1:0] rq_open_class;
+  wire rq_open_read;
+  wire rq_abort_valid;
+  wire [1:0] rq_abort_class;
+  wire rq_abort_read;
+  wire rq_abort2_valid;
+  wire [1:0] rq_abort2_class;
+  wire rq_abort2_read;
+  wire [1:0] bq_free;
+  wire bq_valid;
+  wire bq_read;
+  wire [1:0] bq_class;
+  wire [1:0] bq_port;
+  wire [7:0] bq_die;
+  wire [39:0] bq_blk;
+  wire [3:0] bq_start;
+  wire [4:0] bq_end;
+  wire [4:0] bq_nmsg;
+  wire [239:0] bq_msgs;
+  wire [2047:0] bq_data;
+  wire [255:0] bq_strb;
+  wire [7:0] fl_head0;
+  wire [7:0] fl_head1;
+  wire al_valid;
+  wire al_read;
+  wire al_two;
+  wire dw_valid;
+  wire [7:0] dw_idx;
+  wire [300:0] dw_data;
+  wire ap_valid;
+  wire [4:0] ap_list;
+  wire [7:0] ap_txn;
+  wire it_req;
+  wire it_grant;
+  wire [1:0] it_class;
+  wire [7:0] it_idx0;
+  wire [7:0] it_idx1;
+  wire it_two;
+  wire sw_valid;
+  wire [7:0] sw_idx;
+  wire [31:0] ls_ready;
+  wire tk_valid;
+  wire [4:0] tk_list;
+  wire [7:0] tk_txn;
+  wire tk_stale;
+  wire [1:0] tk_resp;
+  wire [7:0] tk_sec;
+  wire rt_valid;
+  wire [1:0] rt_class;
+  wire [7:0] rt_idx0;
+  wire [7:0] rt_idx1;
+  wire rt_two;
+
+  tbl_axi_in_fetch u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .rb_vc_avail  (rb_vc_avail[3:0]),
+      .cn_req_valid (cn_req_valid),
+      .cn_req_vc    (cn_req_vc),
+      .cn_req_ready (cn_req_ready),
+      .rb_rsp_valid (rb_rsp_valid),
+      .rb_rsp_vc    (rb_rsp_vc),
+      .rb_rsp_row   (rb_rsp_row),
+      .rb_rsp_first (rb_rsp_first),
+      .rb_rsp_count (rb_rsp_count),
+      .cn_free_valid(cn_free_valid),
+      .cn_free_vc   (cn_free_vc),
+      .cn_free_pool (cn_free_pool),
+      .cn_free_cnt  (cn_free_cnt),
+      .pr_vc        (pr_vc),
+      .pr_vc_next   (pr_vc_next),
+      .pr_pop       (pr_pop),
+      .pr_adv       (pr_adv),
+      .pr_fst_new   (pr_fst_new),
+      .fr_add0      (fr_add0),
+      .fr_add1      (fr_add1),
+      .hd_row       (hd_row),
+      .hd_fst       (hd_fst),
+      .hd_end       (hd_end),
+      .vc_rows      (vc_rows)
+  );
+
+  tbl_axi_in_req u_req (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lc_flush       (lc_flush),
+      .hd_row         (hd_row),
+      .hd_fst         (hd_fst),
+      .hd_end         (hd_end),
+      .vc_rows        (vc_rows),
+      .pr_vc          (pr_vc),
+      .pr_vc_next     (pr_vc_next),
+      .pr_pop         (pr_pop),
+      .pr_adv         (pr_adv),
+      .pr_fst_new     (pr_fst_new),
+      .fr_add0        (fr_add0),
+      .fr_add1        (fr_add1),
+      .rq_class_ok    (rq_class_ok),
+      .rq_idx_ok_wr   (rq_idx_ok_wr),
+      .rq_idx_ok_rd   (rq_idx_ok_rd),
+      .rq_open_valid  (rq_open_valid),
+      .rq_open_class  (rq_open_class),
+      .rq_open_read   (rq_open_read),
+      .rq_abort_valid (rq_abort_valid),
+      .rq_abort_class (rq_abort_class),
+      .rq_abort_read  (rq_abort_read),
+      .rq_abort2_valid(rq_abort2_valid),
+      .rq_abort2_class(rq_abort2_class),
+      .rq_abort2_read (rq_abort2_read),
+      .bq_free        (bq_free),
+      .bq_valid       (bq_valid),
+      .bq_read        (bq_read),
+      .bq_class       (bq_class),
+      .bq_port        (bq_port),
+      .bq_die         (bq_die),
+      .bq_blk         (bq_blk),
+      .bq_start       (bq_start),
+      .bq_end         (bq_end),
+      .bq_nmsg        (bq_nmsg),
+      .bq_msgs        (bq_msgs),
+      .bq_data        (bq_data),
+      .bq_strb        (bq_strb)
+  );
+
+  tbl_axi_in_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .bq_valid     (bq_valid),
+      .bq_free      (bq_free),
+      .bq_read      (bq_read),
+      .bq_class     (bq_class),
+      .bq_port      (bq_port),
+      .bq_die       (bq_die),
+      .bq_blk       (bq_blk),
+      .bq_start     (bq_start),
+      .bq_end       (bq_end),
+      .bq_nmsg      (bq_nmsg),
+      .bq_msgs      (bq_msgs),
+      .bq_data      (bq_data),
+      .bq_strb      (bq_strb),
+      .fl_head0     (fl_head0),
+      .fl_head1     (fl_head1),
+      .al_valid     (al_valid),
+      .al_read      (al_read),
+      .al_two       (al_two),
+      .dw_valid     (dw_valid),
+      .dw_idx       (dw_idx),
+      .dw_data      (dw_data),
+      .ap_valid     (ap_valid),
+      .ap_list      (ap_list),
+      .ap_txn       (ap_txn),
+      .rt_req       (it_req),
+      .rt_grant     (it_grant),
+      .rt_class     (it_class),
+      .rt_idx0      (it_idx0),
+      .rt_idx1      (it_idx1),
+      .rt_two       (it_two),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst)
+  );
+
+  tbl_axi_in_txn u_txn (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lc_flush       (lc_flush),
+      .cfg_class_limit(cfg_class_limit),
+      .rq_open_valid  (rq_open_valid),
+      .rq_open_class  (rq_open_class),
+      .rq_open_read   (rq_open_read),
+      .rq_abort_valid (rq_abort_valid),
+      .rq_abort_class (rq_abort_class),
+      .rq_abort_read  (rq_abort_read),
+      .rq_abort2_valid(rq_abort2_valid),
+      .rq_abort2_class(rq_abort2_class),
+      .rq_abort2_read (rq_abort2_read),
+      .rq_class_ok    (rq_class_ok),
+      .rq_idx_ok_wr   (rq_idx_ok_wr),
+      .rq_idx_ok_rd   (rq_idx_ok_rd),
+      .al_valid       (al_valid),
+      .al_read        (al_read),
+      .al_two         (al_two),
+      .fl_head0       (fl_head0),
+      .fl_head1       (fl_head1),
+      .ap_valid       (ap_valid),
+      .ap_list        (ap_list),
+      .ap_txn         (ap_txn),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .sw_valid       (sw_valid),
+      .sw_idx         (sw_idx),
+      .ls_ready       (ls_ready),
+      .tk_valid       (tk_valid),
+      .tk_list        (tk_list),
+      .tk_txn         (tk_txn),
+      .tk_stale       (tk_stale),
+      .tk_resp        (tk_resp),
+      .tk_sec         (tk_sec),
+      .rt_valid       (rt_valid),
+      .rt_class       (rt_class),
+      .rt_idx0        (rt_idx0),
+      .rt_idx1        (rt_idx1),
+      .rt_two         (rt_two),
+      .it_req         (it_req),
+      .it_grant       (it_grant),
+      .it_class       (it_class),
+      .it_idx0        (it_idx0),
+      .it_idx1        (it_idx1),
+      .it_two         (it_two)
+  );
+
+  tbl_axi_in_rsp u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .cfg_die_id   (cfg_die_id),
+      .dw_valid     (dw_valid),
+      .dw_idx       (dw_idx),
+      .dw_data      (dw_data),
+      .sw_valid     (sw_valid),
+      .sw_idx       (sw_idx),
+      .m_axi_rdata  (m_axi_rdata),
+      .ls_ready     (ls_ready),
+      .tk_valid     (tk_valid),
+      .tk_list      (tk_list),
+      .tk_txn       (tk_txn),
+      .tk_stale     (tk_stale),
+      .tk_resp      (tk_resp),
+      .tk_sec       (tk_sec),
+      .rt_valid     (rt_valid),
+      .rt_class     (rt_class),
+      .rt_idx0      (rt_idx0),
+      .rt_idx1      (rt_idx1),
+      .rt_two       (rt_two),
+      .ib_src_valid (ib_src_valid),
+      .ib_src_ready (ib_src_ready),
+      .ib_src_row   (ib_src_row),
+      .ib_src_nslots(ib_src_nslots),
+      .ib_src_eom   (ib_src_eom)
+  );
 
 endmodule

@@ -1,0 +1,294 @@
+// Inbound bridge checker
+
+module tbl_axi_in_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [35:0] cfg_class_limit,
+    input logic cn_req_valid,
+    input logic [2:0] cn_req_vc,
+    input logic cn_req_ready,
+    input logic cn_free_valid,
+    input logic [2:0] cn_free_vc,
+    input logic [4:0] cn_free_cnt,
+    input logic [3:0] ib_src_valid,
+    input logic [3:0] ib_src_ready,
+    input logic [4095:0] ib_src_row,
+    input logic [15:0] ib_src_nslots,
+    input logic [3:0] ib_src_eom,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [3:0] m_axi_awid,
+    input logic [47:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [1023:0] m_axi_wdata,
+    input logic [127:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [3:0] m_axi_bid,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [3:0] m_axi_arid,
+    input logic [47:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [3:0] m_axi_rid,
+    input logic m_axi_rlast,
+    input logic [3:0] iq_cnt,
+    input logic bq_valid,
+    input logic [8:0] fl_cnt,
+    input logic [8:0] fl_resv
+);
+
+  localparam int MAX_OUTSTANDING = 256;
+
+  // ---------------------------------------------------------------------------
+  // HBM manager rules
+  // ---------------------------------------------------------------------------
+
+  property p_hold(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_aw_hold :
+  assert property (p_hold(
+      m_axi_awvalid,
+      m_axi_awready,
+      {
+        m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+      }
+  ))
+  else $error("HBM AW: valid dropped or payload changed before ready");
+
+  a_w_hold :
+  assert property (p_hold(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+  else $error("HBM W: valid dropped or payload changed before ready");
+
+  a_ar_hold :
+  assert property (p_hold(
+      m_axi_arvalid,
+      m_axi_arready,
+      {
+        m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+      }
+  ))
+  else $error("HBM AR: valid dropped or payload changed before ready");
+
+  // INCR bursts of 128 B beats inside one aligned 256 B block, so never across 4 KB
+  function automatic bit burst_ok(input logic [47:0] addr, input logic [7:0] len,
+                                  input logic [2:0] size, input logic [1:0] burst);
+    logic [47:0] last;
+    last = {addr[47:7], 7'd0} + 48'((int'(len) + 1) * 128) - 48'd1;
+    return (size == 3'd7) && (burst == 2'b01) && (len <= 8'd1) && (last[47:12] == addr[47:12]) &&
+        (last[47:8] == addr[47:8]);
+  endfunction
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> burst_ok(
+      m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+  ))
+  else
+    $error(
+        "HBM AW: burst at %h len %0d crosses a 256 B block or is malformed",
+        m_axi_awaddr,
+        m_axi_awlen
+    );
+
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> burst_ok(
+      m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+  ))
+  else
+    $error(
+        "HBM AR: burst at %h len %0d crosses a 256 B block or is malformed",
+        m_axi_araddr,
+        m_axi_arlen
+    );
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready &&
+                   !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !cn_req_valid &&
+                   (ib_src_valid == 4'd0))
+  else $error("inbound bridge: handshake signal active in reset");
+
+  // WLAST on the beat that ends each burst, in address order
+  int aw_beats_q[$];
+  int w_beats_q[$];
+  int w_beat = 0;
+  int outstanding[4];
+  int outstanding_all = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_beats_q.delete();
+      w_beats_q.delete();
+      w_beat = 0;
+      outstanding = '{0, 0, 0, 0};
+      outstanding_all = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_beats_q.push_back(int'(m_axi_awlen) + 1);
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beat++;
+        if (m_axi_wlast) begin
+          w_beats_q.push_back(w_beat);
+          w_beat = 0;
+        end
+      end
+      while (aw_beats_q.size() > 0 && w_beats_q.size() > 0) begin
+        int a;
+        int w;
+        a = aw_beats_q.pop_front();
+        w = w_beats_q.pop_front();
+        if (a != w) $error("HBM W: burst of %0d beats ended by WLAST after %0d", a, w);
+      end
+      if (w_beat > 2) $error("HBM W: %0d beats without WLAST", w_beat);
+
+      // Outstanding transactions, overall and per class
+      if (m_axi_awvalid && m_axi_awready) begin
+        outstanding[m_axi_awid[1:0]]++;
+        outstanding_all++;
+        if (outstanding[m_axi_awid[1:0]] > int'(cfg_class_limit[9*m_axi_awid[1:0]+:9]))
+          $error(
+              "HBM: class %0d has %0d outstanding, limit %0d",
+              m_axi_awid[1:0],
+              outstanding[m_axi_awid[1:0]],
+              cfg_class_limit[9*m_axi_awid[1:0]+:9]
+          );
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        outstanding[m_axi_arid[1:0]]++;
+        outstanding_all++;
+        if (outstanding[m_axi_arid[1:0]] > int'(cfg_class_limit[9*m_axi_arid[1:0]+:9]))
+          $error(
+              "HBM: class %0d has %0d outstanding, limit %0d",
+              m_axi_arid[1:0],
+              outstanding[m_axi_arid[1:0]],
+              cfg_class_limit[9*m_axi_arid[1:0]+:9]
+          );
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        outstanding[m_axi_bid[1:0]]--;
+        outstanding_all--;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        outstanding[m_axi_rid[1:0]]--;
+        outstanding_all--;
+      end
+      if (outstanding_all > MAX_OUTSTANDING)
+        $error("HBM: %0d transactions outstanding", outstanding_all);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive buffer and response sources
+  // ---------------------------------------------------------------------------
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+      cn_req_valid && !cn_req_ready |=> cn_req_valid && $stable(
+      cn_req_vc
+  ))
+  else $error("consumer request dropped or changed before ready");
+
+  a_req_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_req_valid |-> cn_req_vc < 3'd4)
+  else $error("consumer request for a response VC");
+
+  a_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_free_valid |-> cn_free_vc < 3'd4 && cn_free_cnt != 5'd0)
+  else $error("slot return for a response VC or of no slots");
+
+  genvar c;
+  generate
+    for (c = 0; c < 4; c++) begin : g_src
+      a_src_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+          ib_src_valid[c] && !ib_src_ready[c] |=> ib_src_valid[c] && $stable(
+          {ib_src_row[1024*c+:1024], ib_src_nslots[4*c+:4], ib_src_eom[c]}
+      ))
+      else $error("response source %0d: valid dropped or row changed before ready", c);
+
+      a_src_rows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ib_src_valid[c] |-> ib_src_nslots[4*c+:4] != 4'd0 && ib_src_nslots[4*c+:4] <= 4'd8 &&
+          (ib_src_eom[c] || ib_src_nslots[4*c+:4] == 4'd8))
+      else $error("response source %0d: row of %0d slots", c, ib_src_nslots[4*c+:4]);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Internal queues
+  // ---------------------------------------------------------------------------
+
+  a_issue_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_cnt <= 4'd2)
+  else $error("issue queue over its depth");
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_valid |-> iq_cnt < 4'd2)
+  else $error("closed burst arrived at a full issue queue");
+
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_cnt <= 9'd256 && fl_resv <= fl_cnt)
+  else $error("free index list: %0d free, %0d reserved", fl_cnt, fl_resv);
+
+endmodule
+
+bind tbl_axi_in tbl_axi_in_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lc_flush       (lc_flush),
+    .cfg_class_limit(cfg_class_limit),
+    .cn_req_valid   (cn_req_valid),
+    .cn_req_vc      (cn_req_vc),
+    .cn_req_ready   (cn_req_ready),
+    .cn_free_valid  (cn_free_valid),
+    .cn_free_vc     (cn_free_vc),
+    .cn_free_cnt    (cn_free_cnt),
+    .ib_src_valid   (ib_src_valid),
+    .ib_src_ready   (ib_src_ready),
+    .ib_src_row     (ib_src_row),
+    .ib_src_nslots  (ib_src_nslots),
+    .ib_src_eom     (ib_src_eom),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rlast    (m_axi_rlast),
+    .iq_cnt         ({2'd0, u_issue.iq_cnt_q}),
+    .bq_valid       (bq_valid),
+    .fl_cnt         (u_txn.fl_cnt_q),
+    .fl_resv        (u_txn.fl_resv_q)
+);

@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/tbl_ram_sp.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_64x256.v
+rtl/bridge/tbl_axi_in_fetch.v
+rtl/bridge/tbl_axi_in_req.v
+rtl/bridge/tbl_axi_in_issue.v
+rtl/bridge/tbl_axi_in_txn.v
+rtl/bridge/tbl_axi_in_rsp.v
+rtl/bridge/tbl_axi_in.v
+dv/checkers/tbl_axi_in_chk.sv
+dv/unit/axi_in/tb_axi_in.sv

@@ -1,0 +1,898 @@
+// Inbound bridge unit test
+
+`timescale 1ns / 1ps
+
+module tb_axi_in;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int NVC = 4;
+  localparam bit [7:0] MY_DIE = 8'h5A;
+
+  // Address map: bit 40 read region, bits 39:38 VC, 37:36 port, 35:32 epoch, bit 20 error
+  localparam int READ_BIT = 40;
+  localparam int ERR_BIT = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic lc_flush = 1'b0;
+  logic [7:0] cfg_die_id = MY_DIE;
+  logic [35:0] cfg_class_limit = {4{9'd256}};
+  logic [7:0] rb_vc_avail = '0;
+  logic cn_req_valid;
+  logic [2:0] cn_req_vc;
+  logic cn_req_ready = 1'b0;
+  logic rb_rsp_valid = 1'b0;
+  logic [2:0] rb_rsp_vc = '0;
+  logic [1023:0] rb_rsp_row = '0;
+  logic [2:0] rb_rsp_first = '0;
+  logic [3:0] rb_rsp_count = '0;
+  logic cn_free_valid;
+  logic [2:0] cn_free_vc;
+  logic cn_free_pool;
+  logic [4:0] cn_free_cnt;
+  logic [3:0] ib_src_valid;
+  logic [3:0] ib_src_ready = '0;
+  logic [4095:0] ib_src_row;
+  logic [15:0] ib_src_nslots;
+  logic [3:0] ib_src_eom;
+  logic m_axi_awvalid;
+  logic m_axi_awready = 1'b0;
+  logic [3:0] m_axi_awid;
+  logic [47:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready = 1'b0;
+  logic [1023:0] m_axi_wdata;
+  logic [127:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid = 1'b0;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid = '0;
+  logic [1:0] m_axi_bresp = '0;
+  logic m_axi_arvalid;
+  logic m_axi_arready = 1'b0;
+  logic [3:0] m_axi_arid;
+  logic [47:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid = 1'b0;
+  logic m_axi_rready;
+  logic [3:0] m_axi_rid = '0;
+  logic [1023:0] m_axi_rdata = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = 1'b0;
+
+  tbl_axi_in dut (.*);
+
+  always #1.111 clk = ~clk;
+
+  // Assert reset with an edge, so asynchronous resets act before the first clock
+  initial #0.1 rst_n = 1'b0;
+
+  int seed = 1;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_axi_in: %s", what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("tb_axi_in: watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test knobs
+  // ---------------------------------------------------------------------------
+
+  int link_rate = 8;  // slots per cycle into the receive buffer
+  int req_ready_pct = 90;
+  int src_ready_pct[4] = '{90, 90, 90, 90};
+  int hbm_ready_pct = 90;
+  int hbm_lat_min = 4;
+  int hbm_lat_max = 40;
+  int hbm_slow_class = -1;
+  int hbm_slow_lat = 0;
+  bit [3:0] epoch = 4'd0;
+
+  // ---------------------------------------------------------------------------
+  // Request messages and the expected responses
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit read;
+    bit [1:0] vc;
+    bit [1:0] port;
+    bit [9:0] tag;
+    bit [7:0] die;
+    bit [47:0] addr;
+    bit [4:0] ext;
+    bit err;
+  } exp_t;
+
+  exp_t exp_wr[4][4][$];  // per port, class, in order
+  exp_t exp_rd[4][4][$];  // per port, class, any order
+
+  // Cover counts
+  int cv_partial2 = 0;
+  int cv_read16 = 0;
+  int cv_err = 0;
+  int cv_merged = 0;
+  int cv_read2 = 0;
+  int cv_write2 = 0;
+  int n_responses = 0;
+  int n_resp_class[4] = '{0, 0, 0, 0};
+
+  // Expected memory of the write regions, per 16 B slot
+  bit [127:0] exp_mem[bit [43:0]];
+
+  // Slots waiting on the link, in link order, and slots in the receive buffer
+  typedef struct {
+    bit [1:0]   vc;
+    bit [127:0] slot;
+  } link_slot_t;
+  link_slot_t link_q[$];
+  bit [127:0] rb_q[4][$];
+  int rb_head[4];  // slots already handed out, counted from the buffer start
+  int rb_total[4];  // slots ever written since the last flush
+  int msg_slots[4][2];  // slots of messages generated, per VC and pool
+  int freed[4][2];
+  bit [9:0] next_tag[4][4];
+  bit [47:0] next_addr[4][4][2];
+
+  function automatic bit [127:0] pattern(input bit [47:0] addr);
+    bit [127:0] p;
+    for (int i = 0; i < 4; i++) p[32*i+:32] = addr[47:4] * 32'h9E37_79B9 + 32'(i) * 32'h85EB_CA6B;
+    return p;
+  endfunction
+
+  function automatic bit [47:0] region(input bit read, input bit [1:0] vc, input bit [1:0] port);
+    bit [47:0] a;
+    a = '0;
+    a[READ_BIT] = read;
+    a[39:38] = vc;
+    a[37:36] = port;
+    a[35:32] = epoch;
+    return a;
+  endfunction
+
+  // Build one request message and queue it on the link
+  task automatic send_msg(input bit read, input bit [1:0] vc, input bit [1:0] port,
+                          input bit [47:0] addr, input int nslot, input bit partial, input bit err);
+    bit [127:0] h;
+    bit [255:0] strb;
+    bit [127:0] data[16];
+    int nstrb;
+    bit pool;
+    exp_t e;
+    int total;
+    h = '0;
+    pool = 1'($urandom());
+    h[1:0] = read ? 2'd0 : 2'd1;
+    h[4:2] = {1'b0, vc};
+    h[5] = pool;
+    h[10:6] = read ? 5'd0 : 5'(nslot);
+    h[11] = partial;
+    h[13:12] = port;
+    h[23:14] = next_tag[vc][port];
+    h[31:24] = 8'h10 + 8'(vc);
+    h[39:32] = MY_DIE;
+    h[46:42] = read ? 5'(nslot) : 5'd0;
+    if (err) addr[ERR_BIT] = 1'b1;
+    h[95:48] = addr;
+    nstrb = partial ? ((nslot > 8) ? 2 : 1) : 0;
+    if (nstrb == 2) cv_partial2++;
+    if (read && nslot == 16) cv_read16++;
+    if (err) cv_err++;
+    strb = '0;
+    for (int d = 0; d < 16; d++) begin
+      data[d] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      if (d < nslot) strb[16*d+:16] = partial ? 16'($urandom()) : 16'hFFFF;
+    end
+
+    e.read = read;
+    e.vc   = vc;
+    e.port = port;
+    e.tag  = next_tag[vc][port];
+    e.die  = 8'h10 + 8'(vc);
+    e.addr = addr;
+    e.ext  = 5'(nslot);
+    e.err  = err;
+    if (read) exp_rd[port][vc].push_back(e);
+    else exp_wr[port][vc].push_back(e);
+    next_tag[vc][port] = read ? {2'b00, 8'(next_tag[vc][port] + 1)} : next_tag[vc][port] + 10'd1;
+
+    // Expected memory
+    if (!read && !err) begin
+      for (int d = 0; d < nslot; d++) begin
+        bit [ 43:0] sa = 44'(addr[47:4] + 44'(d));
+        bit [127:0] old = exp_mem.exists(sa) ? exp_mem[sa] : pattern({sa, 4'd0});
+        for (int b = 0; b < 16; b++) if (strb[16*d+b]) old[8*b+:8] = data[d][8*b+:8];
+        exp_mem[sa] = old;
+      end
+    end
+
+    // Slots on the link
+    total = 1 + nstrb + (read ? 0 : nslot);
+    msg_slots[vc][pool] += total;
+    link_q.push_back('{vc, h});
+    for (int k = 0; k < nstrb; k++) link_q.push_back('{vc, strb[128*k+:128]});
+    if (!read) for (int d = 0; d < nslot; d++) link_q.push_back('{vc, data[d]});
+  endtask
+
+  // Response opcode on a request VC, which the bridge drops after returning its slots
+  task automatic send_bogus(input bit [1:0] vc, input bit [1:0] op, input int nslot);
+    bit [127:0] h;
+    bit pool;
+    pool = 1'($urandom());
+    h = {$urandom(), $urandom(), $urandom(), $urandom()};
+    h[1:0] = op;
+    h[4:2] = {1'b0, vc};
+    h[5] = pool;
+    h[10:6] = 5'(nslot);
+    h[11] = 1'b0;
+    msg_slots[vc][pool] += 1 + nslot;
+    link_q.push_back('{vc, h});
+    for (int d = 0; d < nslot; d++)
+      link_q.push_back('{vc, {$urandom(), $urandom(), $urandom(), $urandom()}});
+  endtask
+
+  // Random message within one aligned 256 B block
+  task automatic send_random(input bit [1:0] vc, input bit [1:0] port, input bit contiguous);
+    bit read;
+    bit [47:0] a;
+    int spos;
+    int n;
+    read = ($urandom_range(2) == 0);
+    if (contiguous) begin
+      a = next_addr[vc][port][read];
+      if (a[47:32] != region(read, vc, port) >> 32) a = region(read, vc, port);
+    end else begin
+      a = region(read, vc, port);
+      a[19:8] = 12'($urandom());
+      a[7:4] = 4'($urandom());
+    end
+    spos = a[7:4];
+    n = $urandom_range(1, 16 - spos);
+    if ($urandom_range(3) != 0 && n > 4) n = $urandom_range(1, 4);
+    send_msg(read, vc, port, a, n, !read && ($urandom_range(4) == 0), $urandom_range(30) == 0);
+    a = a + 48'(16 * n);
+    a[ERR_BIT] = 1'b0;
+    next_addr[vc][port][read] = a;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Receive buffer model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit [1:0] vc;
+    int first;
+    int count;
+    bit [1023:0] row;
+  } rsp_t;
+  rsp_t rsp_pipe[$];
+  longint rsp_due[$];
+
+  // Rows that answer requests made before a flush
+  int flush_age = 99;
+  int stale_rows = 0;
+  always @(posedge clk) begin
+    if (lc_flush) flush_age <= 0;
+    else if (flush_age < 99) flush_age <= flush_age + 1;
+    if (rb_rsp_valid && (lc_flush || flush_age < 2)) stale_rows <= stale_rows + 1;
+  end
+
+  // Move slots from the link into the buffer
+  always @(posedge clk) begin
+    if (rst_n && !lc_flush) begin
+      for (int i = 0; i < link_rate && link_q.size() > 0; i++) begin
+        link_slot_t ls;
+        ls = link_q.pop_front();
+        rb_q[ls.vc].push_back(ls.slot);
+        rb_total[ls.vc]++;
+      end
+    end
+  end
+
+  // Consumer interface, response two cycles after the request
+  always @(posedge clk) begin
+    if (!rst_n || lc_flush) begin
+      rb_vc_avail  <= '0;
+      cn_req_ready <= 1'b0;
+      if (lc_flush || !rst_n) begin
+        // Rows already requested are still delivered after a flush, not after a reset
+        link_q.delete();
+        if (!rst_n) begin
+          rsp_pipe.delete();
+          rsp_due.delete();
+        end
+        for (int v = 0; v < NVC; v++) begin
+          rb_q[v].delete();
+          rb_head[v]  = 0;
+          rb_total[v] = 0;
+          for (int p = 0; p < 2; p++) begin
+            msg_slots[v][p] = 0;
+            freed[v][p] = 0;
+          end
+        end
+      end
+    end else begin
+      if (cn_req_valid && cn_req_ready) begin
+        rsp_t r;
+        int   v;
+        int   start;
+        v = cn_req_vc;
+        check(cn_req_vc < 4, "request for a response VC");
+        check(rb_head[v] < rb_total[v], $sformatf("request on empty VC %0d", v));
+        r.vc = 2'(v);
+        r.first = rb_head[v] % 8;
+        r.count = 8 - r.first;
+        if (rb_head[v] + r.count > rb_total[v]) r.count = rb_total[v] - rb_head[v];
+        r.row = '0;
+        for (int k = 0; k < r.count; k++) begin
+          r.row[128*(r.first+k)+:128] = rb_q[v][rb_head[v]+k];
+        end
+        rb_head[v] += r.count;
+        rsp_pipe.push_back(r);
+        rsp_due.push_back(cycle + 2);
+      end
+      for (int v = 0; v < NVC; v++) rb_vc_avail[v] <= (rb_head[v] < rb_total[v]);
+      cn_req_ready <= ($urandom_range(99) < req_ready_pct);
+    end
+
+    // Deliver responses, also those answering requests made before a flush
+    rb_rsp_valid <= 1'b0;
+    if (rsp_due.size() > 0 && rsp_due[0] == cycle + 1) begin
+      rsp_t r;
+      void'(rsp_due.pop_front());
+      r = rsp_pipe.pop_front();
+      rb_rsp_valid <= 1'b1;
+      rb_rsp_vc <= {1'b0, r.vc};
+      rb_rsp_first <= 3'(r.first);
+      rb_rsp_count <= 4'(r.count);
+      rb_rsp_row <= r.row;
+    end
+
+    // Slot returns
+    if (rst_n && cn_free_valid) begin
+      check(cn_free_vc < 4 && cn_free_cnt != 0, "slot return for a response VC or of zero");
+      freed[cn_free_vc[1:0]][cn_free_pool] += int'(cn_free_cnt);
+      check(freed[cn_free_vc[1:0]][cn_free_pool] <= msg_slots[cn_free_vc[1:0]][cn_free_pool],
+            $sformatf(
+            "VC %0d pool %0d returned %0d slots, more than sent",
+            cn_free_vc,
+            cn_free_pool,
+            freed[cn_free_vc[1:0]][cn_free_pool]
+            ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HBM model
+  // ---------------------------------------------------------------------------
+
+  bit [1023:0] hbm_mem[bit [40:0]];
+  typedef struct {
+    bit [3:0] id;
+    bit [47:0] addr;
+    int beats;
+    longint due;
+  } hreq_t;
+  hreq_t aw_q[$];
+  hreq_t b_q[16][$];
+  hreq_t r_q[16][$];
+  int r_beat[16];
+  bit [1023:0] w_data_q[$];
+  bit [127:0] w_strb_q[$];
+  bit w_last_q[$];
+  longint last_due[2][16];
+  int n_aw = 0;
+  int n_ar = 0;
+  int n_w = 0;
+  int n_stale_issue = 0;
+  bit [47:0] aw_log[$];
+  bit [7:0] awlen_log[$];
+
+  function automatic bit [1023:0] hbm_line(input bit [40:0] line);
+    bit [1023:0] d;
+    if (hbm_mem.exists(line)) return hbm_mem[line];
+    for (int s = 0; s < 8; s++) d[128*s+:128] = pattern({line, 7'd0} + 48'(16 * s));
+    return d;
+  endfunction
+
+  function automatic longint due(input bit rd, input bit [3:0] id);
+    longint d;
+    int lat;
+    lat = $urandom_range(hbm_lat_max, hbm_lat_min);
+    if (int'(id[1:0]) == hbm_slow_class) lat = hbm_slow_lat;
+    d = cycle + lat;
+    if (d <= last_due[rd][id]) d = last_due[rd][id] + 1;
+    last_due[rd][id] = d;
+    return d;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_arready <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      aw_q.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      for (int i = 0; i < 16; i++) begin
+        b_q[i].delete();
+        r_q[i].delete();
+        r_beat[i] = 0;
+        last_due[0][i] = 0;
+        last_due[1][i] = 0;
+      end
+    end else begin
+      // Address and data handshakes
+      if (m_axi_awvalid && m_axi_awready) begin
+        hreq_t q;
+        q.id = m_axi_awid;
+        q.addr = m_axi_awaddr;
+        q.beats = m_axi_awlen + 1;
+        q.due = 0;
+        aw_q.push_back(q);
+        aw_log.push_back(m_axi_awaddr);
+        if (m_axi_awlen == 8'd1) cv_write2++;
+        if (m_axi_awaddr[35:32] != epoch) n_stale_issue++;
+        awlen_log.push_back(m_axi_awlen);
+        n_aw++;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_data_q.push_back(m_axi_wdata);
+        w_strb_q.push_back(m_axi_wstrb);
+        w_last_q.push_back(m_axi_wlast);
+        n_w++;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        hreq_t q;
+        q.id = m_axi_arid;
+        q.addr = m_axi_araddr;
+        q.beats = m_axi_arlen + 1;
+        q.due = due(1'b1, m_axi_arid);
+        r_q[m_axi_arid].push_back(q);
+        n_ar++;
+        if (m_axi_arlen == 8'd1) cv_read2++;
+        if (m_axi_araddr[35:32] != epoch) n_stale_issue++;
+      end
+
+      // Complete writes whose beats have all arrived
+      if (aw_q.size() > 0 && w_data_q.size() >= aw_q[0].beats) begin
+        hreq_t q;
+        q = aw_q.pop_front();
+        for (int b = 0; b < q.beats; b++) begin
+          bit [  40:0] line;
+          bit [1023:0] d;
+          bit [1023:0] wd;
+          bit [ 127:0] ws;
+          line = 41'(q.addr[47:7] + 41'(b));
+          d = hbm_line(line);
+          wd = w_data_q.pop_front();
+          ws = w_strb_q.pop_front();
+          check(w_last_q.pop_front() == (b == q.beats - 1), "WLAST on the wrong beat");
+          if (!q.addr[ERR_BIT]) begin
+            for (int i = 0; i < 128; i++) if (ws[i]) d[8*i+:8] = wd[8*i+:8];
+            hbm_mem[line] = d;
+          end
+        end
+        q.due = due(1'b0, q.id);
+        b_q[q.id].push_back(q);
+      end
+
+      // Write responses
+      if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
+      if (!m_axi_bvalid || m_axi_bready) begin
+        int start;
+        start = $urandom_range(15);
+        m_axi_bvalid <= 1'b0;
+        for (int j = 0; j < 16; j++) begin
+          int id;
+          id = (start + j) % 16;
+          if (b_q[id].size() > 0 && b_q[id][0].due <= cycle) begin
+            hreq_t q;
+            q = b_q[id].pop_front();
+            m_axi_bvalid <= 1'b1;
+            m_axi_bid <= 4'(id);
+            m_axi_bresp <= q.addr[ERR_BIT] ? 2'd2 : 2'd0;
+            break;
+          end
+        end
+      end
+
+      // Read data, interleaved across IDs
+      if (!m_axi_rvalid || m_axi_rready) begin
+        int start;
+        start = $urandom_range(15);
+        m_axi_rvalid <= 1'b0;
+        for (int j = 0; j < 16; j++) begin
+          int id;
+          id = (start + j) % 16;
+          if (r_q[id].size() > 0 && r_q[id][0].due <= cycle) begin
+            hreq_t q;
+            q = r_q[id][0];
+            m_axi_rvalid <= 1'b1;
+            m_axi_rid <= 4'(id);
+            m_axi_rdata <= hbm_line(41'(q.addr[47:7] + 41'(r_beat[id])));
+            m_axi_rresp <= q.addr[ERR_BIT] ? 2'd2 : 2'd0;
+            m_axi_rlast <= (r_beat[id] == q.beats - 1);
+            if (r_beat[id] == q.beats - 1) begin
+              void'(r_q[id].pop_front());
+              r_beat[id] = 0;
+            end else begin
+              r_beat[id]++;
+            end
+            break;
+          end
+        end
+      end
+
+      m_axi_awready <= ($urandom_range(99) < hbm_ready_pct);
+      m_axi_wready  <= ($urandom_range(99) < hbm_ready_pct);
+      m_axi_arready <= ($urandom_range(99) < hbm_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response monitor
+  // ---------------------------------------------------------------------------
+
+  bit [127:0] col_slots[4][$];
+
+  function automatic void check_response(input int c, input bit [127:0] s[$]);
+    bit [127:0] h;
+    bit read;
+    bit [1:0] port;
+    bit [9:0] tag;
+    bit [47:0] addr;
+    exp_t e;
+    int found;
+    h = s[0];
+    read = (h[1:0] == 2'd2);
+    port = h[13:12];
+    tag = h[23:14];
+    addr = h[95:48];
+    n_responses++;
+    n_resp_class[c]++;
+    check(h[1:0] == 2'd2 || h[1:0] == 2'd3, $sformatf("class %0d: opcode %0d", c, h[1:0]));
+    check(h[4:2] == 3'(4 + c), $sformatf("class %0d: response on VC %0d", c, h[4:2]));
+    check(h[31:24] == MY_DIE, "response source die");
+    check(h[11] == 1'b0 && h[127:96] == '0 && h[47:42] == '0, "response reserved fields");
+    found = -1;
+    if (read) begin
+      foreach (exp_rd[port][c][i]) begin
+        if (found < 0 && exp_rd[port][c][i].tag == tag && exp_rd[port][c][i].addr == addr)
+          found = i;
+      end
+      if (found < 0) begin
+        check(1'b0, $sformatf(
+              "class %0d: unexpected read response port %0d tag %0d addr %h", c, port, tag, addr));
+        return;
+      end
+      e = exp_rd[port][c][found];
+      exp_rd[port][c].delete(found);
+    end else begin
+      if (exp_wr[port][c].size() == 0) begin
+        check(1'b0, $sformatf(
+              "class %0d: unexpected write response port %0d tag %0d addr %h", c, port, tag, addr));
+        return;
+      end
+      e = exp_wr[port][c].pop_front();
+      check(e.tag == tag && e.addr == addr, $sformatf(
+            "class %0d port %0d: write response tag %0d addr %h, expected tag %0d addr %h",
+            c,
+            port,
+            tag,
+            addr,
+            e.tag,
+            e.addr
+            ));
+    end
+    check(h[39:32] == e.die, $sformatf("response destination die %h, expected %h", h[39:32], e.die
+          ));
+    check(h[41:40] == (e.err ? 2'd2 : 2'd0), $sformatf("response status %0d at %h", h[41:40], addr
+          ));
+    if (read) begin
+      check(h[10:6] == e.ext, $sformatf("read response LEN %0d, expected %0d", h[10:6], e.ext));
+      check(s.size() == 1 + int'(e.ext), $sformatf(
+            "read response of %0d slots, expected %0d", s.size(), 1 + e.ext));
+      for (int d = 0; d < int'(e.ext) && d + 1 < s.size(); d++) begin
+        check(s[d+1] == pattern(addr + 48'(16 * d)), $sformatf(
+              "read data slot %0d of %h wrong", d, addr));
+      end
+    end else begin
+      check(h[10:6] == 5'd0 && s.size() == 1, "write response length");
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || lc_flush) begin
+      for (int c = 0; c < 4; c++) begin
+        col_slots[c].delete();
+      end
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (ib_src_valid[c] && ib_src_ready[c]) begin
+          int n;
+          n = ib_src_nslots[4*c+:4];
+          check(n >= 1 && n <= 8, "row slot count");
+          if (!ib_src_eom[c]) check(n == 8, "row before the last of a message not full");
+          for (int k = 0; k < n; k++) col_slots[c].push_back(ib_src_row[1024*c+128*k+:128]);
+          if (ib_src_eom[c]) begin
+            check_response(c, col_slots[c]);
+            col_slots[c].delete();
+          end
+        end
+      end
+    end
+    for (int c = 0; c < 4; c++) ib_src_ready[c] <= ($urandom_range(99) < src_ready_pct[c]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  function automatic int pending();
+    int n;
+    n = 0;
+    for (int p = 0; p < 4; p++)
+    for (int c = 0; c < 4; c++) n += exp_wr[p][c].size() + exp_rd[p][c].size();
+    return n;
+  endfunction
+
+  task automatic drain(input string what, input int limit);
+    int t;
+    t = 0;
+    while ((pending() > 0 || link_q.size() > 0) && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    repeat (20) @(posedge clk);
+    check(pending() == 0, $sformatf("%s: %0d responses missing after %0d cycles", what, pending(), t
+          ));
+    for (int v = 0; v < NVC; v++) begin
+      for (int p = 0; p < 2; p++) begin
+        check(freed[v][p] == msg_slots[v][p], $sformatf(
+              "%s: VC %0d pool %0d returned %0d of %0d slots",
+              what,
+              v,
+              p,
+              freed[v][p],
+              msg_slots[v][p]
+              ));
+      end
+    end
+  endtask
+
+  task automatic check_memory(input string what);
+    int bad;
+    bad = 0;
+    foreach (exp_mem[sa]) begin
+      bit [ 40:0] line;
+      bit [127:0] got;
+      bit [ 43:0] key;
+      key  = sa;
+      line = key[43:3];
+      got  = hbm_line(line) >> (128 * key[2:0]);
+      if (got != exp_mem[sa]) bad++;
+    end
+    check(bad == 0, $sformatf(
+          "%s: %0d of %0d written slots differ in HBM", what, bad, exp_mem.size()));
+  endtask
+
+  task automatic do_flush();
+    @(posedge clk);
+    lc_flush <= 1'b1;
+    @(posedge clk);
+    lc_flush <= 1'b0;
+    forget();
+  endtask
+
+  // Everything before a flush or reset is forgotten
+  function automatic void forget();
+    for (int p = 0; p < 4; p++)
+    for (int c = 0; c < 4; c++) begin
+      exp_wr[p][c].delete();
+      exp_rd[p][c].delete();
+    end
+    exp_mem.delete();
+    epoch = epoch + 4'd1;
+  endfunction
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    forget();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int t0;
+    int n;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_axi_in: seed %0d", seed);
+    for (int v = 0; v < 4; v++) for (int p = 0; p < 4; p++) next_tag[v][p] = 10'($urandom());
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Directed: a 4 KB crossing pair must not merge, a full block must
+    $display("tb_axi_in: directed merge cases");
+    send_msg(1'b0, 2'd0, 2'd1, region(0, 0, 1) | 48'h0F80, 8, 1'b0, 1'b0);
+    send_msg(1'b0, 2'd0, 2'd1, region(0, 0, 1) | 48'h1000, 8, 1'b0, 1'b0);
+    drain("4 KB pair", 2000);
+    check(aw_log.size() == 2, $sformatf("4 KB pair issued as %0d bursts", aw_log.size()));
+    aw_log.delete();
+    awlen_log.delete();
+    for (int i = 0; i < 4; i++) begin
+      send_msg(1'b0, 2'd1, 2'd2, region(0, 1, 2) | 48'h2000 + 48'(64 * i), 4, 1'b0, 1'b0);
+    end
+    drain("full block", 2000);
+    check(aw_log.size() == 1 && awlen_log[0] == 8'd1, $sformatf(
+          "four 64 B writes in a block issued as %0d bursts", aw_log.size()));
+    aw_log.delete();
+    awlen_log.delete();
+    // Single-slot writes, several per row, some contiguous and some not
+    for (int i = 0; i < 8; i++) begin
+      send_msg(1'b0, 2'd3, 2'd0, region(0, 3, 0) | 48'h3000 | 48'({4'(i ^ (i >> 1)), 4'd0}), 1,
+               1'b0, 1'b0);
+    end
+    drain("single slots", 2000);
+
+    // Response opcodes on a request VC go nowhere
+    n_aw = 0;
+    n_ar = 0;
+    send_msg(1'b0, 2'd1, 2'd0, region(0, 1, 0) | 48'h4000, 2, 1'b0, 1'b0);
+    send_bogus(2'd1, 2'd3, 5);
+    send_msg(1'b1, 2'd1, 2'd0, region(1, 1, 0) | 48'h4020, 3, 1'b0, 1'b0);
+    send_bogus(2'd1, 2'd2, 0);
+    send_bogus(2'd1, 2'd2, 16);
+    send_msg(1'b0, 2'd1, 2'd0, region(0, 1, 0) | 48'h4080, 1, 1'b1, 1'b0);
+    drain("response opcodes", 2000);
+    check(n_aw == 2 && n_ar == 1, $sformatf(
+          "response opcodes led to %0d writes and %0d reads", n_aw, n_ar));
+    check_memory("directed");
+
+    // Random traffic on every VC and port
+    $display("tb_axi_in: random traffic");
+    for (int i = 0; i < 3000; i++) begin
+      send_random(2'($urandom()), 2'($urandom()), $urandom_range(1) == 0);
+      if (i % 40 == 0) repeat ($urandom_range(30)) @(posedge clk);
+    end
+    drain("random", 60000);
+    check_memory("random");
+
+    // Streamed 64 B writes at 1.5 messages per cycle
+    $display("tb_axi_in: streamed 64 B writes");
+    link_rate = 7;
+    req_ready_pct = 100;
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    n_aw = 0;
+    n_w = 0;
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 600; i++)
+    send_msg(1'b0, 2'd2, 2'd3, region(0, 2, 3) | 48'(64 * i), 4, 1'b0, 1'b0);
+    t0 = int'(cycle);
+    while (n_w < 300) @(posedge clk);
+    n = int'(cycle) - t0;
+    $display("tb_axi_in: 600 writes of 64 B took %0d cycles on the HBM port, %0d bursts, %0d beats",
+             n, n_aw, n_w);
+    check(n <= 600 * 5 / 7 + 40, $sformatf(
+          "streamed writes took %0d cycles, link delivers in %0d", n, 600 * 5 / 7));
+    drain("stream", 20000);
+    check_memory("stream");
+
+    // Streamed 64 B reads of one class, measured at the response source
+    $display("tb_axi_in: streamed 64 B reads");
+    n_ar = 0;
+    t0 = int'(cycle);
+    n = n_resp_class[2];
+    for (int i = 0; i < 600; i++) begin
+      send_msg(1'b1, 2'd2, 2'd3, region(1, 2, 3) | 48'(64 * i), 4, 1'b0, 1'b0);
+    end
+    drain("read stream", 20000);
+    $display("tb_axi_in: 600 reads of 64 B answered in %0d cycles, %0d HBM reads",
+             int'(cycle) - t0 - 20, n_ar);
+
+    // Class limit and a stalled response class
+    $display("tb_axi_in: class limit and stalled class");
+    link_rate = 8;
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    cfg_class_limit[9*1+:9] = 9'd3;
+    cfg_class_limit[9*2+:9] = 9'd64;
+    hbm_slow_class = 1;
+    hbm_slow_lat = 200;
+    src_ready_pct = '{90, 90, 0, 90};
+    n_resp_class = '{0, 0, 0, 0};
+    for (int i = 0; i < 1200; i++) send_random(2'($urandom()), 2'($urandom()), 1'b1);
+    repeat (3000) @(posedge clk);
+    check(n_resp_class[0] > 100 && n_resp_class[3] > 100, $sformatf(
+          "classes 0 and 3 answered %0d and %0d while class 2 stalled",
+          n_resp_class[0],
+          n_resp_class[3]
+          ));
+    src_ready_pct = '{90, 90, 90, 90};
+    drain("class limit", 60000);
+    hbm_slow_class  = -1;
+    cfg_class_limit = {4{9'd256}};
+    check_memory("class limit");
+
+    // Flushes while rows are in flight from the receive buffer
+    $display("tb_axi_in: flush under traffic");
+    hbm_ready_pct = 100;
+    link_rate = 3;
+    for (int f = 0; f < 6; f++) begin
+      for (int i = 0; i < 200; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+      repeat ($urandom_range(150, 30)) @(posedge clk);
+      do_flush();
+      repeat (100) @(posedge clk);
+    end
+    link_rate = 8;
+    hbm_ready_pct = 80;
+    for (int i = 0; i < 400; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+    drain("after flushes", 60000);
+    check_memory("after flushes");
+    check(stale_rows > 0, "no flush met a row in flight");
+
+    // Flush with HBM slow, so the issue queue is full
+    for (int i = 0; i < 800; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+    repeat (300) @(posedge clk);
+    hbm_ready_pct = 0;
+    for (int i = 0; i < 100; i++) send_random(2'($urandom()), 2'($urandom()), 1'b0);
+    repeat (50) @(posedge clk);
+    do_flush();
+    n_stale_issue = 0;
+    hbm_ready_pct = 80;
+    repeat (400) @(posedge clk);
+    // Only the request already presented at the flush may still reach HBM
+    check(n_stale_issue <= 1, $sformatf(
+          "%0d requests from before the flush reached HBM", n_stale_issue));
+    for (int i = 0; i < 800; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+    drain("after flush", 60000);
+    check_memory("after flush");
+
+    // Reset under traffic, HBM reset with the bridge, then traffic from the first cycle
+    $display("tb_axi_in: reset under traffic");
+    for (int i = 0; i < 600; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+    repeat (250) @(posedge clk);
+    do_reset();
+    for (int i = 0; i < 600; i++) send_random(2'($urandom()), 2'($urandom()), $urandom_range(1));
+    drain("after reset", 60000);
+    check_memory("after reset");
+
+    $display("tb_axi_in: %0d responses checked, %0d rows delivered around flushes", n_responses,
+             stale_rows);
+    $display("tb_axi_in: covered %0d two-strobe writes, %0d 256 B reads, %0d error responses",
+             cv_partial2, cv_read16, cv_err);
+    $display("tb_axi_in: covered %0d two-beat writes, %0d two-beat reads on HBM, %0d requests",
+             cv_write2, cv_read2, n_aw + n_ar);
+    check(cv_partial2 > 0 && cv_read16 > 0 && cv_err > 0 && cv_write2 > 0 && cv_read2 > 0,
+          "a cover point was never reached");
+    $display("tb_axi_in: %0d checks, %0d errors", checks, errors);
+    if (errors > 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,230 @@
+// Inbound bridge receive buffer consumer
+
+module tbl_axi_in_fetch (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire [3:0] rb_vc_avail,
+    output wire cn_req_valid,
+    output wire [2:0] cn_req_vc,
+    input wire cn_req_ready,
+    input wire rb_rsp_valid,
+    input wire [2:0] rb_rsp_vc,
+    input wire [1023:0] rb_rsp_row,
+    input wire [2:0] rb_rsp_first,
+    input wire [3:0] rb_rsp_count,
+    output wire cn_free_valid,
+    output wire [2:0] cn_free_vc,
+    output wire cn_free_pool,
+    output wire [4:0] cn_free_cnt,
+    input wire [1:0] pr_vc,
+    input wire [1:0] pr_vc_next,
+    input wire pr_pop,
+    input wire pr_adv,
+    input wire [2:0] pr_fst_new,
+    input wire [5:0] fr_add0,
+    input wire [5:0] fr_add1,
+    output wire [1023:0] hd_row,
+    output wire [2:0] hd_fst,
+    output wire [3:0] hd_end,
+    output wire [3:0] vc_rows
+);
+
+  localparam integer NVC = 4;
+  localparam integer DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // Queue rows per request VC
+  // ---------------------------------------------------------------------------
+
+  // Keep landing rows in flops, since a row is written and read in one cycle
+  reg [NVC*DEPTH*1024-1:0] rq_row_q;
+  reg [2:0] rq_fst_q[0:NVC*DEPTH-1];
+  reg [3:0] rq_end_q[0:NVC*DEPTH-1];
+  reg [1:0] rq_rd_q[0:NVC-1];
+  reg [1:0] rq_wr_q[0:NVC-1];
+  reg [2:0] rq_cnt_q[0:NVC-1];
+  reg [3:0] rq_head_q;
+
+  // Track requests in flight
+  reg rq_s1_valid_q;
+  reg [1:0] rq_s1_vc_q;
+  reg rq_s2_valid_q;
+  reg [1:0] rq_s2_vc_q;
+  reg [1:0] rq_drop_q;
+  reg rq_hold_q;
+  reg [1:0] rq_hold_vc_q;
+  reg [1:0] rq_rr_q;
+  reg rq_run_q;
+
+  // Count occupancy with rows in flight
+  reg [2:0] rq_occ[0:NVC-1];
+  reg [NVC-1:0] rq_want;
+  integer v;
+  always @* begin
+    for (v = 0; v < NVC; v = v + 1) begin
+      rq_occ[v] = rq_cnt_q[v] + {2'd0, rq_s1_valid_q && (rq_s1_vc_q == v[1:0])} +
+          {2'd0, rq_s2_valid_q && (rq_s2_vc_q == v[1:0])};
+      rq_want[v] = rq_run_q && rb_vc_avail[v] && (rq_occ[v] < DEPTH[2:0]) && !lc_flush;
+    end
+  end
+
+  // Pick a VC, parsed one first
+  reg [1:0] rq_pick;
+  reg rq_pick_valid;
+  integer r;
+  always @* begin
+    rq_pick = pr_vc;
+    rq_pick_valid = rq_want[pr_vc];
+    if (!rq_pick_valid) begin
+      for (r = NVC - 1; r >= 0; r = r - 1) begin
+        if (rq_want[(rq_rr_q+r[1:0]+2'd1)]) begin
+          rq_pick = rq_rr_q + r[1:0] + 2'd1;
+          rq_pick_valid = 1'b1;
+        end
+      end
+    end
+    if (rq_hold_q) begin
+      rq_pick = rq_hold_vc_q;
+      rq_pick_valid = !lc_flush;
+    end
+  end
+
+  wire rq_accept = rq_pick_valid && cn_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_s1_valid_q <= 1'b0;
+      rq_s1_vc_q <= 2'd0;
+      rq_s2_valid_q <= 1'b0;
+      rq_s2_vc_q <= 2'd0;
+      rq_drop_q <= 2'd0;
+      rq_hold_q <= 1'b0;
+      rq_hold_vc_q <= 2'd0;
+      rq_rr_q <= 2'd0;
+      rq_run_q <= 1'b0;
+    end else begin
+      rq_run_q <= 1'b1;
+      rq_s1_valid_q <= rq_accept;
+      rq_s1_vc_q <= rq_pick;
+      rq_s2_valid_q <= rq_s1_valid_q && !lc_flush;
+      rq_s2_vc_q <= rq_s1_vc_q;
+      rq_hold_q <= rq_pick_valid && !cn_req_ready;
+      rq_hold_vc_q <= rq_pick;
+      if (rq_accept) rq_rr_q <= rq_pick;
+      // Drop rows requested before a flush
+      if (lc_flush) rq_drop_q <= 2'd2;
+      else if (rq_drop_q != 2'd0) rq_drop_q <= rq_drop_q - 2'd1;
+    end
+  end
+
+  assign cn_req_valid = rq_pick_valid;
+  assign cn_req_vc = {1'b0, rq_pick};
+
+  wire rq_push = rb_rsp_valid && !rb_rsp_vc[2] && (rq_drop_q == 2'd0) && !lc_flush;
+  wire [1:0] rq_push_vc = rb_rsp_vc[1:0];
+
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < NVC; e = e + 1) begin
+        rq_rd_q[e]  <= 2'd0;
+        rq_wr_q[e]  <= 2'd0;
+        rq_cnt_q[e] <= 3'd0;
+      end
+    end else if (lc_flush) begin
+      for (e = 0; e < NVC; e = e + 1) begin
+        rq_rd_q[e]  <= 2'd0;
+        rq_wr_q[e]  <= 2'd0;
+        rq_cnt_q[e] <= 3'd0;
+      end
+    end else begin
+      for (e = 0; e < NVC; e = e + 1) begin
+        if (rq_push && (rq_push_vc == e[1:0])) rq_wr_q[e] <= rq_wr_q[e] + 2'd1;
+        if (pr_pop && (pr_vc == e[1:0])) rq_rd_q[e] <= rq_rd_q[e] + 2'd1;
+        rq_cnt_q[e] <= rq_cnt_q[e] + {2'd0, rq_push && (rq_push_vc == e[1:0])} -
+            {2'd0, pr_pop && (pr_vc == e[1:0])};
+      end
+    end
+  end
+
+  // Store rows and head positions
+  always @(posedge clk) begin
+    if (rq_push) begin
+      rq_row_q[1024*{rq_push_vc, rq_wr_q[rq_push_vc]}+:1024] <= rb_rsp_row;
+      rq_fst_q[{rq_push_vc, rq_wr_q[rq_push_vc]}] <= rb_rsp_first;
+      rq_end_q[{rq_push_vc, rq_wr_q[rq_push_vc]}] <= {1'b0, rb_rsp_first} + rb_rsp_count;
+    end
+    if (pr_adv) rq_fst_q[rq_head_q] <= pr_fst_new;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Return slots per VC and pool
+  // ---------------------------------------------------------------------------
+
+  reg [7:0] fr_acc_q[0:2*NVC-1];
+  reg [2:0] fr_ptr_q;
+
+  reg fr_valid;
+  reg [2:0] fr_idx;
+  integer f;
+  always @* begin
+    fr_valid = 1'b0;
+    fr_idx   = fr_ptr_q;
+    for (f = 2 * NVC - 1; f >= 0; f = f - 1) begin
+      if (fr_acc_q[fr_ptr_q+f[2:0]] != 8'd0) begin
+        fr_valid = 1'b1;
+        fr_idx   = fr_ptr_q + f[2:0];
+      end
+    end
+  end
+
+  wire [7:0] fr_sel = fr_acc_q[fr_idx];
+  wire [4:0] fr_cnt = (fr_sel > 8'd31) ? 5'd31 : fr_sel[4:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (f = 0; f < 2 * NVC; f = f + 1) fr_acc_q[f] <= 8'd0;
+      fr_ptr_q <= 3'd0;
+    end else if (lc_flush) begin
+      for (f = 0; f < 2 * NVC; f = f + 1) fr_acc_q[f] <= 8'd0;
+    end else begin
+      for (f = 0; f < 2 * NVC; f = f + 1) begin
+        fr_acc_q[f] <= fr_acc_q[f] - ((fr_valid && (fr_idx == f[2:0])) ? {3'd0, fr_cnt} : 8'd0) +
+            ((f[2:1] == pr_vc) ? (f[0] ? {2'd0, fr_add1} : {2'd0, fr_add0}) : 8'd0);
+      end
+      if (fr_valid) fr_ptr_q <= fr_idx + 3'd1;
+    end
+  end
+
+  assign cn_free_valid = fr_valid && !lc_flush;
+  assign cn_free_vc = {1'b0, fr_idx[2:1]};
+  assign cn_free_pool = fr_idx[0];
+  assign cn_free_cnt = fr_cnt;
+
+  // Register the head index of the next parsed VC, so the row select comes straight from flops
+  reg [1:0] rq_rd_next;
+  always @* begin
+    rq_rd_next = rq_rd_q[pr_vc_next];
+    if (lc_flush) rq_rd_next = 2'd0;
+    else if (pr_pop && (pr_vc == pr_vc_next)) rq_rd_next = rq_rd_next + 2'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rq_head_q <= 4'd0;
+    else rq_head_q <= {pr_vc_next, rq_rd_next};
+  end
+
+  // Present the head row of the parsed VC
+  assign hd_row = rq_row_q[1024*rq_head_q+:1024];
+  assign hd_fst = rq_fst_q[rq_head_q];
+  assign hd_end = rq_end_q[rq_head_q];
+
+  genvar g;
+  generate
+    for (g = 0; g < NVC; g = g + 1) begin : g_rows
+      assign vc_rows[g] = (rq_cnt_q[g] != 3'd0);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,709 @@
+// Inbound bridge request parser
+
+module tbl_axi_in_req (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire [1023:0] hd_row,
+    input wire [2:0] hd_fst,
+    input wire [3:0] hd_end,
+    input wire [3:0] vc_rows,
+    output wire [1:0] pr_vc,
+    output wire [1:0] pr_vc_next,
+    output wire pr_pop,
+    output wire pr_adv,
+    output wire [2:0] pr_fst_new,
+    output wire [5:0] fr_add0,
+    output wire [5:0] fr_add1,
+    input wire [3:0] rq_class_ok,
+    input wire rq_idx_ok_wr,
+    input wire rq_idx_ok_rd,
+    output wire rq_open_valid,
+    output wire [1:0] rq_open_class,
+    output wire rq_open_read,
+    output wire rq_abort_valid,
+    output wire [1:0] rq_abort_class,
+    output wire rq_abort_read,
+    input wire [1:0] bq_free,
+    output wire rq_abort2_valid,
+    output wire [1:0] rq_abort2_class,
+    output wire rq_abort2_read,
+    output wire bq_valid,
+    output wire bq_read,
+    output wire [1:0] bq_class,
+    output wire [1:0] bq_port,
+    output wire [7:0] bq_die,
+    output wire [39:0] bq_blk,
+    output wire [3:0] bq_start,
+    output wire [4:0] bq_end,
+    output wire [4:0] bq_nmsg,
+    output wire [239:0] bq_msgs,
+    output wire [2047:0] bq_data,
+    output wire [255:0] bq_strb
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NVC = 4;
+  localparam integer MSG_W = 15;
+  localparam integer MAX_MSGS = 16;
+  localparam integer IDLE_CLOSE = TBL_CLOSE_WAIT;
+  localparam integer TURN_CYCLES = 16;
+
+  reg [1:0] pr_vc_q;
+
+
+  // ---------------------------------------------------------------------------
+  // Parse messages
+  // ---------------------------------------------------------------------------
+
+  // Hold the message in progress
+  reg [4:0] pr_rem_q;
+  reg [1:0] pr_strb_left_q;
+  reg pr_strb_idx_q;
+  reg [4:0] pr_dpos_q;
+  reg [3:0] pr_spos_q;
+  reg [4:0] pr_len_q;
+  reg pr_pool_q;
+  reg pr_wr_q;
+  reg [4:0] pr_total_q;
+  reg [3:0] pr_turn_q;
+  reg [2:0] pr_idle_q;
+  reg pr_stall_q;
+
+  // Hold the open burst
+  reg bu_open_q;
+  reg bu_read_q;
+  reg bu_partial_q;
+  reg [1:0] bu_port_q;
+  reg [7:0] bu_die_q;
+  reg [39:0] bu_blk_q;
+  reg [3:0] bu_start_q;
+  reg [4:0] bu_end_q;
+  reg [4:0] bu_nmsg_q;
+  reg [MSG_W*MAX_MSGS-1:0] bu_msgs_q;
+
+  // Hold burst data, written a cycle after the parse
+  reg [2047:0] bu_data_q;
+  reg [255:0] bu_strb_q;
+
+  // Read the head row
+  wire pr_has_row = vc_rows[pr_vc_q];
+  wire [1023:0] pr_row = hd_row;
+  wire [2:0] pr_fst = hd_fst;
+  wire [3:0] pr_end = hd_end;
+
+  // Find another VC with rows
+  reg pr_other;
+  reg [1:0] pr_other_vc;
+  integer o;
+  always @* begin
+    pr_other = 1'b0;
+    pr_other_vc = pr_vc_q;
+    for (o = NVC - 1; o >= 1; o = o - 1) begin
+      if (vc_rows[pr_vc_q+o[1:0]]) begin
+        pr_other = 1'b1;
+        pr_other_vc = pr_vc_q + o[1:0];
+      end
+    end
+  end
+
+  // Switch VC at message boundaries
+  wire pr_at_boundary = (pr_rem_q == 5'd0);
+  wire pr_turn_over = (pr_turn_q == TURN_CYCLES[3:0] - 4'd1);
+  wire pr_switch = pr_at_boundary && pr_other && (!pr_has_row || pr_turn_over || pr_stall_q);
+  wire pr_run = pr_has_row && !pr_switch && !lc_flush;
+
+  // ---------------------------------------------------------------------------
+  // Decode every slot as a header
+  // ---------------------------------------------------------------------------
+
+  reg [7:0] hd_read;
+  reg [7:0] hd_write;
+  reg [7:0] hd_skip;
+  reg [7:0] hd_partial;
+  reg [7:0] hd_ok;
+  reg [7:0] hd_pool;
+  reg [7:0] hd_blk_eq;
+  reg [4:0] hd_len[0:7];
+  reg [4:0] hd_ext[0:7];
+  reg [1:0] hd_nstrb[0:7];
+  reg [4:0] hd_total[0:7];
+  reg [3:0] hd_spos[0:7];
+  reg [4:0] hd_epos[0:7];
+  reg [1:0] hd_port[0:7];
+  reg [7:0] hd_die[0:7];
+  reg [39:0] hd_blk[0:7];
+  reg [9:0] hd_tag[0:7];
+  reg [15:0] hd_mask[0:7];
+  reg [5:0] hd_epos_w;
+  reg [127:0] hd;
+  integer k;
+  integer b;
+  always @* begin
+    for (k = 0; k < 8; k = k + 1) begin
+      hd = pr_row[128*k+:128];
+      hd_read[k] = (hd[TBL_H_OP_LSB+:2] == TBL_OP_RD_REQ);
+      hd_write[k] = (hd[TBL_H_OP_LSB+:2] == TBL_OP_WR_REQ);
+      hd_skip[k] = !hd_read[k] && !hd_write[k];
+      hd_partial[k] = hd_write[k] && hd[TBL_H_PARTIAL];
+      hd_len[k] = hd[TBL_H_LEN_LSB+:5];
+      hd_ext[k] = hd_read[k] ? hd[TBL_H_RLEN_LSB+:5] : hd[TBL_H_LEN_LSB+:5];
+      hd_nstrb[k] = hd[TBL_H_PARTIAL] ? ((hd_len[k] > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
+      hd_total[k] = 5'd1 + {3'd0, hd_nstrb[k]} + hd_len[k];
+      hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
+      hd_epos_w = {2'd0, hd_spos[k]} + {1'b0, hd_ext[k]};
+      hd_ok[k] = (hd_ext[k] != 5'd0) && (hd_epos_w <= 6'd16);
+      hd_epos[k] = hd_ok[k] ? hd_epos_w[4:0] : {1'b0, hd_spos[k]} + 5'd1;
+      hd_pool[k] = hd[TBL_H_POOL];
+      hd_port[k] = hd[TBL_H_PORT_LSB+:2];
+      hd_die[k] = hd[TBL_H_SRC_DIE_LSB+:8];
+      hd_blk[k] = hd[TBL_H_ADDR_LSB+8+:40];
+      hd_blk_eq[k] = (hd_blk[k] == bu_blk_q);
+      hd_tag[k] = hd[TBL_H_TAG_LSB+:10];
+      for (b = 0; b < 16; b = b + 1) begin
+        hd_mask[k][b] = hd_write[k] && !hd_partial[k] && hd_ok[k] && (b >= hd_spos[k]) &&
+            (b < hd_epos_w);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Take up to two headers per cycle
+  // ---------------------------------------------------------------------------
+
+  // Locate the headers in the row
+  wire [3:0] pa_avail = pr_end - {1'b0, pr_fst};
+  wire [5:0] pa_p1 = {3'd0, pr_fst} + {1'b0, pr_rem_q};
+  wire pa_h1 = pr_run && (pa_p1 < {2'd0, pr_end});
+  wire [2:0] pa_i1 = pa_p1[2:0];
+  wire [5:0] pa_p2 = pa_p1 + {1'b0, hd_total[pa_i1]};
+  wire pa_h2 = pa_h1 && (pa_p2 < {2'd0, pr_end});
+  wire [2:0] pa_i2 = pa_p2[2:0];
+  wire [5:0] pa_p3 = pa_p2 + {1'b0, hd_total[pa_i2]};
+
+  // Count strobe slots still due
+  wire [1:0] pa_cs = (pr_strb_left_q == 2'd0) ? 2'd0 :
+      ((pr_strb_left_q == 2'd2) && (pa_avail == 4'd1)) ? 2'd1 : pr_strb_left_q;
+  wire pa_cs_any = pr_run && (pa_cs != 2'd0);
+
+  // Check queue room behind a pending close
+  reg sb_close_q;
+  wire pa_bq_ok = (bq_free > {1'b0, sb_close_q});
+
+  // Join or open with the first header
+  wire pa_res1 = rq_class_ok[pr_vc_q] && (hd_read[pa_i1] ? rq_idx_ok_rd : rq_idx_ok_wr);
+  wire pa_m1 = bu_open_q && !bu_partial_q && !hd_skip[pa_i1] && hd_ok[pa_i1] && !hd_partial[pa_i1] &&
+      (hd_read[pa_i1] == bu_read_q) && (hd_port[pa_i1] == bu_port_q) &&
+      (hd_die[pa_i1] == bu_die_q) && hd_blk_eq[pa_i1] && ({1'b0, hd_spos[pa_i1]} == bu_end_q) &&
+      (bu_nmsg_q != MAX_MSGS[4:0]);
+  wire pa_blk1 = hd_partial[pa_i1] && pa_cs_any;
+  wire pa_new1 = pa_h1 && !hd_skip[pa_i1] && !pa_m1 && !pa_blk1;
+  wire pa_close1 = pa_new1 && bu_open_q && pa_bq_ok;
+  wire pa_open1 = pa_new1 && (!bu_open_q || pa_bq_ok) && pa_res1;
+  wire pa_take1 = pa_h1 && (hd_skip[pa_i1] || pa_m1 || pa_open1);
+
+  // Join or open with the second header
+  wire pa_res2 = rq_class_ok[pr_vc_q] && (hd_read[pa_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
+  wire pa_same12 = hd_ok[pa_i2] && !hd_skip[pa_i2] && !hd_partial[pa_i2] && !hd_partial[pa_i1] &&
+      (hd_read[pa_i2] == hd_read[pa_i1]) && (hd_port[pa_i2] == hd_port[pa_i1]) &&
+      (hd_die[pa_i2] == hd_die[pa_i1]) && (hd_blk[pa_i2] == hd_blk[pa_i1]) &&
+      ({1'b0, hd_spos[pa_i2]} == hd_epos[pa_i1]);
+  wire pa_m2_old = pa_m1 && pa_same12 && (bu_nmsg_q + 5'd1 != MAX_MSGS[4:0]);
+  wire pa_m2_new = pa_open1 && pa_same12;
+  wire pa_blk2 = hd_partial[pa_i2] && pa_cs_any;
+  wire pa_close2 = pa_h2 && pa_take1 && pa_m1 && !hd_skip[pa_i2] && !pa_m2_old && !pa_blk2 &&
+      pa_bq_ok;
+  wire pa_open2 = pa_close2 && pa_res2;
+  wire pa_take2 = pa_h2 && pa_take1 && (pa_m2_old || pa_m2_new || pa_open2);
+
+  // Find the end of the slots taken
+  reg [5:0] pa_e;
+  always @* begin
+    if (!pa_h1) pa_e = {2'd0, pr_end};
+    else if (!pa_take1) pa_e = pa_p1;
+    else if (!pa_h2) pa_e = {2'd0, pr_end};
+    else if (!pa_take2) pa_e = pa_p2;
+    else if (pa_p3 < {2'd0, pr_end}) pa_e = pa_p3;
+    else pa_e = {2'd0, pr_end};
+  end
+  wire [3:0] pa_used = pr_run ? pa_e[3:0] - {1'b0, pr_fst} : 4'd0;
+
+  // Carry the open message forward
+  reg [4:0] pa_rem;
+  reg [1:0] pa_strb_left;
+  reg pa_strb_idx;
+  reg [4:0] pa_dpos;
+  reg [3:0] pa_spos;
+  reg [4:0] pa_len;
+  reg pa_pool;
+  reg pa_wr;
+  reg [4:0] pa_total;
+  reg [2:0] pa_last;
+  reg [4:0] pa_after;
+  reg [4:0] pa_sc;
+  always @* begin
+    pa_rem = pr_rem_q;
+    pa_strb_left = pr_strb_left_q;
+    pa_strb_idx = pr_strb_idx_q;
+    pa_dpos = pr_dpos_q;
+    pa_spos = pr_spos_q;
+    pa_len = pr_len_q;
+    pa_pool = pr_pool_q;
+    pa_wr = pr_wr_q;
+    pa_total = pr_total_q;
+    pa_after = 5'd0;
+    pa_sc = 5'd0;
+    pa_last = pa_i1;
+    if (pr_run && !pa_h1) begin
+      // Take the whole window
+      pa_rem = pr_rem_q - {1'b0, pa_avail};
+      pa_strb_left = pr_strb_left_q - pa_cs;
+      pa_strb_idx = pr_strb_idx_q || (pa_cs != 2'd0);
+      pa_dpos = pr_dpos_q + {1'b0, pa_avail} - {3'd0, pa_cs};
+    end else if (pr_run) begin
+      if (pa_take2) pa_last = pa_i2;
+      if (pa_take1) begin
+        // Count slots after the last header
+        pa_after = pa_e[4:0] - (pa_take2 ? pa_p2[4:0] : pa_p1[4:0]) - 5'd1;
+        pa_sc = (pa_after < {3'd0, hd_nstrb[pa_last]}) ? pa_after : {3'd0, hd_nstrb[pa_last]};
+        pa_rem = hd_total[pa_last] - 5'd1 - pa_after;
+        pa_strb_left = hd_nstrb[pa_last] - pa_sc[1:0];
+        pa_strb_idx = (pa_sc != 5'd0);
+        pa_dpos = {1'b0, hd_spos[pa_last]} + pa_after - pa_sc;
+        pa_spos = hd_spos[pa_last];
+        pa_len = hd_len[pa_last];
+        pa_pool = hd_pool[pa_last];
+        pa_wr = hd_write[pa_last];
+        pa_total = hd_total[pa_last];
+      end else begin
+        pa_rem = 5'd0;
+        pa_strb_left = 2'd0;
+      end
+    end
+  end
+
+  // Return slots of finished messages
+  wire pa_end0 = pr_run && (pr_rem_q != 5'd0) && ({1'b0, pr_rem_q} <= {2'd0, pa_avail});
+  wire pa_end1 = pa_take1 && (pa_p2 <= {2'd0, pr_end});
+  wire pa_end2 = pa_take2 && (pa_p3 <= {2'd0, pr_end});
+  assign fr_add0 = ((pa_end0 && !pr_pool_q) ? {1'b0, pr_total_q} : 6'd0) +
+      ((pa_end1 && !hd_pool[pa_i1]) ? {1'b0, hd_total[pa_i1]} : 6'd0) +
+      ((pa_end2 && !hd_pool[pa_i2]) ? {1'b0, hd_total[pa_i2]} : 6'd0);
+  assign fr_add1 = ((pa_end0 && pr_pool_q) ? {1'b0, pr_total_q} : 6'd0) +
+      ((pa_end1 && hd_pool[pa_i1]) ? {1'b0, hd_total[pa_i1]} : 6'd0) +
+      ((pa_end2 && hd_pool[pa_i2]) ? {1'b0, hd_total[pa_i2]} : 6'd0);
+
+  // ---------------------------------------------------------------------------
+  // Update burst fields
+  // ---------------------------------------------------------------------------
+
+  wire [MSG_W-1:0] pa_msg1 = {hd_tag[pa_i1], hd_ext[pa_i1]};
+  wire [MSG_W-1:0] pa_msg2 = {hd_tag[pa_i2], hd_ext[pa_i2]};
+
+  // Append headers to the open burst
+  reg [4:0] o_end;
+  reg [4:0] o_nmsg;
+  reg [MSG_W*MAX_MSGS-1:0] o_msgs;
+  reg [15:0] o_mask;
+  always @* begin
+    o_end  = bu_end_q;
+    o_nmsg = bu_nmsg_q;
+    o_msgs = bu_msgs_q;
+    o_mask = 16'd0;
+    if (pa_take1 && pa_m1) begin
+      o_msgs[MSG_W*o_nmsg[3:0]+:MSG_W] = pa_msg1;
+      o_nmsg = o_nmsg + 5'd1;
+      o_end = hd_epos[pa_i1];
+      o_mask = hd_mask[pa_i1];
+      if (pa_take2 && pa_m2_old) begin
+        o_msgs[MSG_W*o_nmsg[3:0]+:MSG_W] = pa_msg2;
+        o_nmsg = o_nmsg + 5'd1;
+        o_end = hd_epos[pa_i2];
+        o_mask = o_mask | hd_mask[pa_i2];
+      end
+    end
+  end
+
+  // Start a new burst
+  wire pa_opened = pa_open1 || pa_open2;
+  wire pa_closed_hdr = pa_close1 || pa_close2;
+  wire [2:0] pa_io = pa_open1 ? pa_i1 : pa_i2;
+  reg [4:0] n_end;
+  reg [4:0] n_nmsg;
+  reg [MSG_W*MAX_MSGS-1:0] n_msgs;
+  reg [15:0] n_mask;
+  always @* begin
+    n_msgs = {MSG_W * MAX_MSGS{1'b0}};
+    n_msgs[0+:MSG_W] = pa_open1 ? pa_msg1 : pa_msg2;
+    n_nmsg = 5'd1;
+    n_end = hd_epos[pa_io];
+    n_mask = hd_mask[pa_io];
+    if (pa_take2 && pa_m2_new) begin
+      n_msgs[MSG_W+:MSG_W] = pa_msg2;
+      n_nmsg = 5'd2;
+      n_end = hd_epos[pa_i2];
+      n_mask = n_mask | hd_mask[pa_i2];
+    end
+  end
+
+  // Close on idle or VC switch
+  wire pr_idle = pr_at_boundary && !pr_run && bu_open_q && !lc_flush;
+  wire pr_idle_close = pr_idle && pa_bq_ok && (pr_switch || (pr_idle_q == IDLE_CLOSE[2:0] - 3'd1));
+  wire pa_close = (pa_closed_hdr || pr_idle_close) && !lc_flush;
+
+  // ---------------------------------------------------------------------------
+  // Steer slots to positions
+  // ---------------------------------------------------------------------------
+
+  reg [7:0] pa_data_old;
+  reg [7:0] pa_data_new;
+  reg [4*8-1:0] pa_pos;
+  reg [1:0] pa_ln_valid;
+  reg [5:0] pa_ln_idx[0:1];
+  reg [4:0] pa_ln_base[0:1];
+  reg [4:0] pa_ln_limit[0:1];
+  reg pa_ln_new;
+  reg [3:0] pa_spos_l;
+  reg [4:0] pa_len_l;
+  reg [5:0] pa_kk;
+  reg [5:0] pa_off;
+  reg [4:0] pa_dp;
+  reg pa_new_tgt;
+  reg [5:0] pa_ls;
+  reg [1:0] pa_ln_n;
+  reg [1:0] pa_ln_first;
+  integer j;
+  always @* begin
+    pa_data_old = 8'd0;
+    pa_data_new = 8'd0;
+    pa_pos = 32'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      pa_kk = k[5:0];
+      pa_dp = 5'd0;
+      pa_new_tgt = 1'b0;
+      pa_off = 6'd0;
+      if (pr_run && (pa_kk >= {3'd0, pr_fst}) && (pa_kk < pa_e)) begin
+        if (!pa_h1 || (pa_kk < pa_p1)) begin
+          // Place the message in progress
+          pa_off = pa_kk - {3'd0, pr_fst};
+          if (pa_off >= {4'd0, pa_cs}) begin
+            pa_dp = pr_dpos_q + pa_off[4:0] - {3'd0, pa_cs};
+            if (!pa_dp[4] && pr_wr_q) pa_data_old[k] = 1'b1;
+          end
+        end else if (!pa_h2 || (pa_kk < pa_p2)) begin
+          pa_off = pa_kk - pa_p1;
+          pa_new_tgt = !pa_m1;
+          if (pa_off > {4'd0, hd_nstrb[pa_i1]}) begin
+            pa_dp = {1'b0, hd_spos[pa_i1]} + pa_off[4:0] - 5'd1 - {3'd0, hd_nstrb[pa_i1]};
+            if (!pa_dp[4] && hd_write[pa_i1]) begin
+              if (pa_new_tgt) pa_data_new[k] = 1'b1;
+              else pa_data_old[k] = 1'b1;
+            end
+          end
+        end else begin
+          pa_off = pa_kk - pa_p2;
+          pa_new_tgt = pa_open1 || !pa_m2_old;
+          if (pa_off > {4'd0, hd_nstrb[pa_i2]}) begin
+            pa_dp = {1'b0, hd_spos[pa_i2]} + pa_off[4:0] - 5'd1 - {3'd0, hd_nstrb[pa_i2]};
+            if (!pa_dp[4] && hd_write[pa_i2]) begin
+              if (pa_new_tgt) pa_data_new[k] = 1'b1;
+              else pa_data_old[k] = 1'b1;
+            end
+          end
+        end
+      end
+      pa_pos[4*k+:4] = pa_dp[3:0];
+    end
+
+    // Pick the strobe slots of the row
+    pa_ln_new = 1'b0;
+    pa_ls = 6'd0;
+    pa_ln_n = 2'd0;
+    pa_ln_first = 2'd0;
+    pa_spos_l = pr_spos_q;
+    pa_len_l = pr_len_q;
+    if (pa_cs_any && pr_wr_q) begin
+      pa_ls = {3'd0, pr_fst};
+      pa_ln_n = pa_cs;
+      pa_ln_first = {1'b0, pr_strb_idx_q};
+    end else if (pa_take1 && hd_partial[pa_i1]) begin
+      pa_ls = pa_p1 + 6'd1;
+      pa_ln_n = hd_nstrb[pa_i1];
+      pa_ln_new = 1'b1;
+      pa_spos_l = hd_spos[pa_i1];
+      pa_len_l = hd_len[pa_i1];
+    end else if (pa_take2 && hd_partial[pa_i2]) begin
+      pa_ls = pa_p2 + 6'd1;
+      pa_ln_n = hd_nstrb[pa_i2];
+      pa_ln_new = 1'b1;
+      pa_spos_l = hd_spos[pa_i2];
+      pa_len_l = hd_len[pa_i2];
+    end
+    for (j = 0; j < 2; j = j + 1) begin
+      pa_ln_idx[j]   = pa_ls + j[5:0];
+      pa_ln_valid[j] = (j[1:0] < pa_ln_n) && (pa_ln_idx[j] < pa_e);
+      pa_ln_base[j]  = {1'b0, pa_spos_l} + (((pa_ln_first + j[1:0]) != 2'd0) ? 5'd8 : 5'd0);
+      pa_ln_limit[j] = {1'b0, pa_spos_l} + pa_len_l;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write slots into the burst images
+  // ---------------------------------------------------------------------------
+
+  reg sb_valid_q;
+  reg sb_opened_q;
+  reg [1023:0] sb_row_q;
+  reg [7:0] sb_data_old_q;
+  reg [7:0] sb_data_new_q;
+  reg [4*8-1:0] sb_pos_q;
+  reg [1:0] sb_ln_valid_q;
+  reg sb_ln_new_q;
+  reg [2:0] sb_ln_idx_q[0:1];
+  reg [4:0] sb_ln_base_q[0:1];
+  reg [4:0] sb_ln_limit_q[0:1];
+  reg [15:0] sb_mask_old_q;
+  reg [15:0] sb_mask_new_q;
+
+  // Hold the closed burst
+  reg sb_read_q;
+  reg [1:0] sb_class_q;
+  reg [1:0] sb_port_q;
+  reg [7:0] sb_die_q;
+  reg [39:0] sb_blk_q;
+  reg [3:0] sb_start_q;
+  reg [4:0] sb_end_q;
+  reg [4:0] sb_nmsg_q;
+  reg [MSG_W*MAX_MSGS-1:0] sb_msgs_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_valid_q <= 1'b0;
+      sb_opened_q <= 1'b0;
+      sb_close_q <= 1'b0;
+      sb_data_old_q <= 8'd0;
+      sb_data_new_q <= 8'd0;
+      sb_ln_valid_q <= 2'd0;
+    end else if (lc_flush) begin
+      sb_valid_q <= 1'b0;
+      sb_opened_q <= 1'b0;
+      sb_close_q <= 1'b0;
+      sb_data_old_q <= 8'd0;
+      sb_data_new_q <= 8'd0;
+      sb_ln_valid_q <= 2'd0;
+    end else begin
+      sb_valid_q <= pr_run || pa_close;
+      sb_opened_q <= pa_opened;
+      sb_close_q <= pa_close;
+      sb_data_old_q <= pa_data_old;
+      sb_data_new_q <= pa_data_new;
+      sb_ln_valid_q <= pr_run ? pa_ln_valid : 2'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    sb_row_q <= pr_row;
+    sb_pos_q <= pa_pos;
+    sb_ln_new_q <= pa_ln_new;
+    for (j = 0; j < 2; j = j + 1) begin
+      sb_ln_idx_q[j]   <= pa_ln_idx[j][2:0];
+      sb_ln_base_q[j]  <= pa_ln_base[j];
+      sb_ln_limit_q[j] <= pa_ln_limit[j];
+    end
+    sb_mask_old_q <= (pr_run && !pa_closed_hdr) || (pa_closed_hdr && pa_take1 && pa_m1) ? o_mask :
+        16'd0;
+    sb_mask_new_q <= pa_opened ? n_mask : 16'd0;
+    sb_read_q <= bu_read_q;
+    sb_class_q <= pr_vc_q;
+    sb_port_q <= bu_port_q;
+    sb_die_q <= bu_die_q;
+    sb_blk_q <= bu_blk_q;
+    sb_start_q <= bu_start_q;
+    sb_end_q <= o_end;
+    sb_nmsg_q <= o_nmsg;
+    sb_msgs_q <= o_msgs;
+  end
+
+  // Shift strobe slots into place
+  wire [255:0] sl_shift0 = {128'd0, sb_row_q[128*sb_ln_idx_q[0]+:128]} << {sb_ln_base_q[0], 4'd0};
+  wire [255:0] sl_shift1 = {128'd0, sb_row_q[128*sb_ln_idx_q[1]+:128]} << {sb_ln_base_q[1], 4'd0};
+
+  // Find the row slot that lands on each position
+  reg  [ 15:0] sb_hit_old;
+  reg  [ 15:0] sb_hit_new;
+  reg  [ 47:0] sb_src_old;
+  reg  [ 47:0] sb_src_new;
+  always @* begin
+    sb_hit_old = 16'd0;
+    sb_hit_new = 16'd0;
+    sb_src_old = 48'd0;
+    sb_src_new = 48'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (sb_data_old_q[k]) begin
+        sb_hit_old[sb_pos_q[4*k+:4]] = 1'b1;
+        sb_src_old[3*sb_pos_q[4*k+:4]+:3] = k[2:0];
+      end
+      if (sb_data_new_q[k]) begin
+        sb_hit_new[sb_pos_q[4*k+:4]] = 1'b1;
+        sb_src_new[3*sb_pos_q[4*k+:4]+:3] = k[2:0];
+      end
+    end
+  end
+
+  reg [2047:0] img_old_data;
+  reg [255:0] img_old_strb;
+  reg [2047:0] img_new_data;
+  reg [255:0] img_new_strb;
+  reg [15:0] img_ln0;
+  reg [15:0] img_ln1;
+  integer p;
+  always @* begin
+    img_old_data = bu_data_q;
+    img_old_strb = bu_strb_q;
+    img_new_data = bu_data_q;
+    img_new_strb = 256'd0;
+    for (p = 0; p < 16; p = p + 1) begin
+      if (sb_mask_old_q[p]) img_old_strb[16*p+:16] = 16'hFFFF;
+      if (sb_mask_new_q[p]) img_new_strb[16*p+:16] = 16'hFFFF;
+      img_ln0[p] = sb_ln_valid_q[0] && (p[4:0] >= sb_ln_base_q[0]) &&
+          (p[4:0] < sb_ln_base_q[0] + 5'd8) && (p[4:0] < sb_ln_limit_q[0]);
+      img_ln1[p] = sb_ln_valid_q[1] && (p[4:0] >= sb_ln_base_q[1]) &&
+          (p[4:0] < sb_ln_base_q[1] + 5'd8) && (p[4:0] < sb_ln_limit_q[1]);
+      if (img_ln0[p] || img_ln1[p]) begin
+        if (sb_ln_new_q)
+          img_new_strb[16*p+:16] = img_ln0[p] ? sl_shift0[16*p+:16] : sl_shift1[16*p+:16];
+        else img_old_strb[16*p+:16] = img_ln0[p] ? sl_shift0[16*p+:16] : sl_shift1[16*p+:16];
+      end
+    end
+    for (p = 0; p < 16; p = p + 1) begin
+      if (sb_hit_old[p]) img_old_data[128*p+:128] = sb_row_q[128*sb_src_old[3*p+:3]+:128];
+      if (sb_hit_new[p]) img_new_data[128*p+:128] = sb_row_q[128*sb_src_new[3*p+:3]+:128];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sb_valid_q) begin
+      bu_data_q <= sb_opened_q ? img_new_data : img_old_data;
+      bu_strb_q <= sb_opened_q ? img_new_strb : img_old_strb;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update parser state
+  // ---------------------------------------------------------------------------
+
+  assign pr_vc = pr_vc_q;
+  assign pr_vc_next = (!lc_flush && pr_switch && (!bu_open_q || pr_idle_close)) ? pr_other_vc :
+      pr_vc_q;
+  assign pr_pop = pr_run && (pa_e[3:0] == pr_end);
+  assign pr_adv = pr_run && !pr_pop && (pa_used != 4'd0);
+  assign pr_fst_new = pa_e[2:0];
+
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr_vc_q <= 2'd0;
+      pr_rem_q <= 5'd0;
+      pr_strb_left_q <= 2'd0;
+      pr_strb_idx_q <= 1'b0;
+      pr_dpos_q <= 5'd0;
+      pr_spos_q <= 4'd0;
+      pr_len_q <= 5'd0;
+      pr_pool_q <= 1'b0;
+      pr_wr_q <= 1'b0;
+      pr_total_q <= 5'd0;
+      pr_turn_q <= 4'd0;
+      pr_idle_q <= 3'd0;
+      pr_stall_q <= 1'b0;
+      bu_open_q <= 1'b0;
+      bu_read_q <= 1'b0;
+      bu_partial_q <= 1'b0;
+      bu_port_q <= 2'd0;
+      bu_die_q <= 8'd0;
+      bu_blk_q <= 40'd0;
+      bu_start_q <= 4'd0;
+      bu_end_q <= 5'd0;
+      bu_nmsg_q <= 5'd0;
+      bu_msgs_q <= {MSG_W * MAX_MSGS{1'b0}};
+    end else if (lc_flush) begin
+      pr_rem_q <= 5'd0;
+      pr_strb_left_q <= 2'd0;
+      pr_turn_q <= 4'd0;
+      pr_idle_q <= 3'd0;
+      pr_stall_q <= 1'b0;
+      bu_open_q <= 1'b0;
+    end else begin
+      pr_rem_q <= pa_rem;
+      pr_strb_left_q <= pa_strb_left;
+      pr_strb_idx_q <= pa_strb_idx;
+      pr_dpos_q <= pa_dpos;
+      pr_spos_q <= pa_spos;
+      pr_len_q <= pa_len;
+      pr_pool_q <= pa_pool;
+      pr_wr_q <= pa_wr;
+      pr_total_q <= pa_total;
+
+      // Yield a stalled VC at once
+      pr_stall_q <= pr_run && (pa_used == 4'd0);
+
+      // Count turn and idle cycles
+      if (pr_switch && (!bu_open_q || pr_idle_close)) begin
+        pr_vc_q   <= pr_other_vc;
+        pr_turn_q <= 4'd0;
+      end else if (pr_run && !pr_turn_over) begin
+        pr_turn_q <= pr_turn_q + 4'd1;
+      end
+      if (pr_run || !bu_open_q || pr_idle_close) pr_idle_q <= 3'd0;
+      else if (pr_idle && (pr_idle_q != IDLE_CLOSE[2:0] - 3'd1)) pr_idle_q <= pr_idle_q + 3'd1;
+
+      // Update the open burst
+      if (pa_opened) begin
+        bu_open_q <= 1'b1;
+        bu_read_q <= hd_read[pa_io];
+        bu_partial_q <= hd_partial[pa_io];
+        bu_port_q <= hd_port[pa_io];
+        bu_die_q <= hd_die[pa_io];
+        bu_blk_q <= hd_blk[pa_io];
+        bu_start_q <= hd_spos[pa_io];
+        bu_end_q <= n_end;
+        bu_nmsg_q <= n_nmsg;
+        bu_msgs_q <= n_msgs;
+      end else if (pa_close) begin
+        bu_open_q <= 1'b0;
+      end else begin
+        bu_end_q  <= o_end;
+        bu_nmsg_q <= o_nmsg;
+        bu_msgs_q <= o_msgs;
+      end
+    end
+  end
+
+  // Reserve at open, release on flush
+  assign rq_open_valid = pa_opened && !lc_flush;
+  assign rq_open_class = pr_vc_q;
+  assign rq_open_read = hd_read[pa_io];
+  assign rq_abort_valid = lc_flush && bu_open_q;
+  assign rq_abort_class = pr_vc_q;
+  assign rq_abort_read = bu_read_q;
+  assign rq_abort2_valid = lc_flush && sb_close_q;
+  assign rq_abort2_class = sb_class_q;
+  assign rq_abort2_read = sb_read_q;
+
+  // Send the closed burst
+  assign bq_valid = sb_close_q && !lc_flush;
+  assign bq_read = sb_read_q;
+  assign bq_class = sb_class_q;
+  assign bq_port = sb_port_q;
+  assign bq_die = sb_die_q;
+  assign bq_blk = sb_blk_q;
+  assign bq_start = sb_start_q;
+  assign bq_end = sb_end_q;
+  assign bq_nmsg = sb_nmsg_q;
+  assign bq_msgs = sb_msgs_q;
+  assign bq_data = img_old_data;
+  assign bq_strb = img_old_strb;
+
+endmodule

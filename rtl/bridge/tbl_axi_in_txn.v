@@ -1,0 +1,261 @@
+// Inbound bridge transaction tracking
+
+module tbl_axi_in_txn (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire [35:0] cfg_class_limit,
+    input wire rq_open_valid,
+    input wire [1:0] rq_open_class,
+    input wire rq_open_read,
+    input wire rq_abort_valid,
+    input wire [1:0] rq_abort_class,
+    input wire rq_abort_read,
+    input wire rq_abort2_valid,
+    input wire [1:0] rq_abort2_class,
+    input wire rq_abort2_read,
+    output wire [3:0] rq_class_ok,
+    output wire rq_idx_ok_wr,
+    output wire rq_idx_ok_rd,
+    input wire al_valid,
+    input wire al_read,
+    input wire al_two,
+    output wire [7:0] fl_head0,
+    output wire [7:0] fl_head1,
+    input wire ap_valid,
+    input wire [4:0] ap_list,
+    input wire [7:0] ap_txn,
+    input wire m_axi_rvalid,
+    output wire m_axi_rready,
+    input wire [3:0] m_axi_rid,
+    input wire [1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire m_axi_bvalid,
+    output wire m_axi_bready,
+    input wire [3:0] m_axi_bid,
+    input wire [1:0] m_axi_bresp,
+    output wire sw_valid,
+    output wire [7:0] sw_idx,
+    output wire [31:0] ls_ready,
+    input wire tk_valid,
+    input wire [4:0] tk_list,
+    output wire [7:0] tk_txn,
+    output wire tk_stale,
+    output wire [1:0] tk_resp,
+    output wire [7:0] tk_sec,
+    input wire rt_valid,
+    input wire [1:0] rt_class,
+    input wire [7:0] rt_idx0,
+    input wire [7:0] rt_idx1,
+    input wire rt_two,
+    input wire it_req,
+    output wire it_grant,
+    input wire [1:0] it_class,
+    input wire [7:0] it_idx0,
+    input wire [7:0] it_idx1,
+    input wire it_two
+);
+
+  localparam integer NTXN = 256;
+  localparam integer NLIST = 32;
+
+  reg tx_ready_q;
+
+  // ---------------------------------------------------------------------------
+  // Count free indices and classes
+  // ---------------------------------------------------------------------------
+
+  reg [7:0] fl_mem_q[0:NTXN-1];
+  reg [7:0] fl_rd_q;
+  reg [7:0] fl_wr_q;
+  reg [8:0] fl_cnt_q;
+  reg [8:0] fl_resv_q;
+  reg [8:0] cl_cnt_q[0:3];
+
+  // Retire, response side first
+  wire rt_any = rt_valid || it_req;
+  wire [1:0] rt_cls = rt_valid ? rt_class : it_class;
+  wire [7:0] rt_i0 = rt_valid ? rt_idx0 : it_idx0;
+  wire [7:0] rt_i1 = rt_valid ? rt_idx1 : it_idx1;
+  wire rt_2 = rt_valid ? rt_two : it_two;
+  assign it_grant = it_req && !rt_valid;
+
+  wire [8:0] fl_avail = fl_cnt_q - fl_resv_q;
+  assign rq_idx_ok_wr = (fl_avail != 9'd0);
+  assign rq_idx_ok_rd = (fl_avail > 9'd1);
+  assign fl_head0 = fl_mem_q[fl_rd_q];
+  assign fl_head1 = fl_mem_q[fl_rd_q+8'd1];
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_ok
+      assign rq_class_ok[g] = (cl_cnt_q[g] < cfg_class_limit[9*g+:9]);
+    end
+  endgenerate
+
+  wire [8:0] fl_take = al_valid ? (al_two ? 9'd2 : 9'd1) : 9'd0;
+  wire [8:0] fl_give = rt_any ? (rt_2 ? 9'd2 : 9'd1) : 9'd0;
+  wire [8:0] fl_resv_add = rq_open_valid ? (rq_open_read ? 9'd2 : 9'd1) : 9'd0;
+  wire [8:0] fl_resv_sub = (al_valid ? (al_read ? 9'd2 : 9'd1) : 9'd0) +
+      (rq_abort_valid ? (rq_abort_read ? 9'd2 : 9'd1) : 9'd0) +
+      (rq_abort2_valid ? (rq_abort2_read ? 9'd2 : 9'd1) : 9'd0);
+
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NTXN; i = i + 1) fl_mem_q[i] <= i[7:0];
+      fl_rd_q   <= 8'd0;
+      fl_wr_q   <= 8'd0;
+      fl_cnt_q  <= 9'd256;
+      fl_resv_q <= 9'd0;
+      for (i = 0; i < 4; i = i + 1) cl_cnt_q[i] <= 9'd0;
+    end else begin
+      if (rt_any) begin
+        fl_mem_q[fl_wr_q] <= rt_i0;
+        if (rt_2) fl_mem_q[fl_wr_q+8'd1] <= rt_i1;
+      end
+      fl_wr_q   <= fl_wr_q + fl_give[7:0];
+      fl_rd_q   <= fl_rd_q + fl_take[7:0];
+      fl_cnt_q  <= fl_cnt_q + fl_give - fl_take;
+      fl_resv_q <= fl_resv_q + fl_resv_add - fl_resv_sub;
+      for (i = 0; i < 4; i = i + 1) begin
+        cl_cnt_q[i] <= cl_cnt_q[i] + {8'd0, rq_open_valid && (rq_open_class == i[1:0])} -
+            {8'd0, rq_abort_valid && (rq_abort_class == i[1:0])} -
+            {8'd0, rq_abort2_valid && (rq_abort2_class == i[1:0])} -
+            {8'd0, rt_any && (rt_cls == i[1:0])};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Track each transaction
+  // ---------------------------------------------------------------------------
+
+  reg [NTXN-1:0] tx_stale_q;
+  reg [7:0] tx_sec_q[0:NTXN-1];
+  reg [1:0] tx_resp_q[0:NTXN-1];
+  reg [7:0] tx_next_q[0:NTXN-1];
+
+  // List transactions per direction and ID
+  reg [7:0] ls_rsp_q[0:NLIST-1];
+  reg [7:0] ls_cmp_q[0:NLIST-1];
+  reg [7:0] ls_tail_q[0:NLIST-1];
+  reg [8:0] ls_tot_q[0:NLIST-1];
+  reg [8:0] ls_pend_q[0:NLIST-1];
+
+  // Match read data beats
+  reg [15:0] rd_mid_q;
+  reg [1:0] rd_acc_q[0:15];
+  reg sw_valid_q;
+  reg [7:0] sw_idx_q;
+
+  wire rd_fire = m_axi_rvalid && tx_ready_q;
+  wire [4:0] rd_list = {1'b1, m_axi_rid};
+  wire rd_known = (ls_pend_q[rd_list] != 9'd0);
+  wire [7:0] rd_txn = ls_cmp_q[rd_list];
+  wire rd_first = !rd_mid_q[m_axi_rid];
+  wire [1:0] rd_worst = (rd_first || (m_axi_rresp > rd_acc_q[m_axi_rid])) ? m_axi_rresp :
+      rd_acc_q[m_axi_rid];
+  wire rd_done = rd_fire && rd_known && m_axi_rlast;
+
+  wire wr_fire = m_axi_bvalid && tx_ready_q;
+  wire [4:0] wr_list = {1'b0, m_axi_bid};
+  wire wr_known = (ls_pend_q[wr_list] != 9'd0);
+  wire [7:0] wr_txn = ls_cmp_q[wr_list];
+  wire wr_done = wr_fire && wr_known;
+
+  wire [7:0] rd_txn_next = tx_next_q[rd_txn];
+  wire [7:0] wr_txn_next = tx_next_q[wr_txn];
+  wire [7:0] tk_head = ls_rsp_q[tk_list];
+  wire [7:0] tk_head_next = tx_next_q[tk_head];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ready_q <= 1'b0;
+      tx_stale_q <= {NTXN{1'b0}};
+      rd_mid_q   <= 16'd0;
+      sw_valid_q <= 1'b0;
+      sw_idx_q   <= 8'd0;
+      for (i = 0; i < NLIST; i = i + 1) begin
+        ls_rsp_q[i]  <= 8'd0;
+        ls_cmp_q[i]  <= 8'd0;
+        ls_tail_q[i] <= 8'd0;
+        ls_tot_q[i]  <= 9'd0;
+        ls_pend_q[i] <= 9'd0;
+      end
+    end else begin
+      tx_ready_q <= 1'b1;
+
+      // Mark everything before a flush stale
+      if (lc_flush) begin
+        tx_stale_q <= {NTXN{1'b1}};
+      end else if (al_valid) begin
+        tx_stale_q[fl_head0] <= 1'b0;
+        if (al_two) tx_stale_q[fl_head1] <= 1'b0;
+      end
+
+      // Stage each read beat
+      sw_valid_q <= rd_fire && rd_known;
+      sw_idx_q   <= rd_first ? rd_txn : tx_sec_q[rd_txn];
+      if (rd_fire && rd_known) rd_mid_q[m_axi_rid] <= !m_axi_rlast;
+
+      // Update the lists
+      for (i = 0; i < NLIST; i = i + 1) begin
+        ls_tot_q[i] <= ls_tot_q[i] + {8'd0, ap_valid && (ap_list == i[4:0])} -
+            {8'd0, tk_valid && (tk_list == i[4:0])};
+        ls_pend_q[i] <= ls_pend_q[i] + {8'd0, ap_valid && (ap_list == i[4:0])} -
+            {8'd0, rd_done && (rd_list == i[4:0])} - {8'd0, wr_done && (wr_list == i[4:0])};
+        if (ap_valid && (ap_list == i[4:0])) ls_tail_q[i] <= ap_txn;
+
+        if (rd_done && (rd_list == i[4:0])) begin
+          ls_cmp_q[i] <= (ls_pend_q[i] == 9'd1) ? ap_txn : rd_txn_next;
+        end else if (wr_done && (wr_list == i[4:0])) begin
+          ls_cmp_q[i] <= (ls_pend_q[i] == 9'd1) ? ap_txn : wr_txn_next;
+        end else if (ap_valid && (ap_list == i[4:0]) && (ls_pend_q[i] == 9'd0)) begin
+          ls_cmp_q[i] <= ap_txn;
+        end
+
+        if (tk_valid && (tk_list == i[4:0])) begin
+          ls_rsp_q[i] <= (ls_tot_q[i] == 9'd1) ? ap_txn : tk_head_next;
+        end else if (ap_valid && (ap_list == i[4:0]) && (ls_tot_q[i] == 9'd0)) begin
+          ls_rsp_q[i] <= ap_txn;
+        end
+      end
+    end
+  end
+
+  // Write tables without reset
+  always @(posedge clk) begin
+    if (al_valid && al_two) tx_sec_q[fl_head0] <= fl_head1;
+    if (ap_valid && (ls_tot_q[ap_list] != 9'd0)) tx_next_q[ls_tail_q[ap_list]] <= ap_txn;
+    if (rd_fire && rd_known) rd_acc_q[m_axi_rid] <= rd_worst;
+    if (rd_done) tx_resp_q[rd_txn] <= rd_worst;
+    if (wr_done) tx_resp_q[wr_txn] <= m_axi_bresp;
+  end
+
+  // Look up the taken transaction
+  reg tk_stale_q;
+  reg [1:0] tk_resp_q;
+  reg [7:0] tk_sec_q;
+  always @(posedge clk) begin
+    tk_stale_q <= tx_stale_q[tk_head];
+    tk_resp_q  <= tx_resp_q[tk_head];
+    tk_sec_q   <= tx_sec_q[tk_head];
+  end
+
+  generate
+    for (g = 0; g < NLIST; g = g + 1) begin : g_ready
+      assign ls_ready[g] = (ls_tot_q[g] != ls_pend_q[g]);
+    end
+  endgenerate
+
+  assign tk_txn = tk_head;
+  assign tk_stale = tk_stale_q;
+  assign tk_resp = tk_resp_q;
+  assign tk_sec = tk_sec_q;
+  assign sw_valid = sw_valid_q;
+  assign sw_idx = sw_idx_q;
+  assign m_axi_rready = tx_ready_q;
+  assign m_axi_bready = tx_ready_q;
+
+endmodule
