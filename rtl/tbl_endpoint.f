@@ -4,14 +4,34 @@ rtl/common/tbl_ram_sp.v
 rtl/link/tbl_link_ctrl.v
 rtl/link/tbl_rx_check.v
 rtl/link/tbl_rx_unpack.v
+rtl/link/tbl_rxbuf_free.v
+rtl/link/tbl_rxbuf_gather.v
+rtl/link/tbl_rxbuf_occ.v
+rtl/link/tbl_rxbuf_wq.v
 rtl/link/tbl_rxbuf.v
 rtl/link/tbl_credit_ret.v
 rtl/link/tbl_credit_trk.v
+rtl/link/tbl_tx_srcq.v
+rtl/link/tbl_tx_arb.v
+rtl/link/tbl_tx_align.v
 rtl/link/tbl_tx_packer.v
 rtl/link/tbl_tx_commit.v
 rtl/link/tbl_replay.v
 rtl/link/tbl_link.v
+rtl/bridge/tbl_axi_out_fifo.v
+rtl/bridge/tbl_axi_out_idtab.v
+rtl/bridge/tbl_axi_out_rdreq.v
+rtl/bridge/tbl_axi_out_wrreq.v
+rtl/bridge/tbl_axi_out_rtrk.v
+rtl/bridge/tbl_axi_out_wtrk.v
+rtl/bridge/tbl_axi_out_rsp.v
+rtl/bridge/tbl_axi_out_port.v
 rtl/bridge/tbl_axi_out.v
+rtl/bridge/tbl_axi_in_fetch.v
+rtl/bridge/tbl_axi_in_req.v
+rtl/bridge/tbl_axi_in_issue.v
+rtl/bridge/tbl_axi_in_txn.v
+rtl/bridge/tbl_axi_in_rsp.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v

@@ -1,4 +1,4 @@
-// tbl_rxbuf
+// Receive buffer manager
 
 module tbl_rxbuf #(
     parameter integer NCONS = 2
@@ -29,13 +29,511 @@ module tbl_rxbuf #(
     output wire ev_overflow
 );
 
-  assign rb_vc_avail = {8{1'b0}};
-  assign cn_req_ready = {NCONS{1'b0}};
-  assign rb_rsp_valid = {NCONS{1'b0}};
-  assign rb_rsp_vc = {NCONS*3{1'b0}};
-  assign rb_rsp_row = {NCONS*1024{1'b0}};
-  assign rb_rsp_first = {NCONS*3{1'b0}};
-  assign rb_rsp_count = {NCONS*4{1'b0}};
-  assign ev_overflow = 1'b0;
+  // Keep the shared definitions whole, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NV = TBL_NUM_VC;
+  localparam integer NB = TBL_RB_BANKS;
+  localparam integer RW = TBL_BEAT_W;
+  localparam integer AW = TBL_RB_ROW_W;
+  localparam integer BANK_AW = AW - 2;
+  localparam integer CNT_W = AW + 1;
+  localparam integer GW = (NCONS > 1) ? $clog2(NCONS) : 1;
+  localparam integer VPG = NV / NCONS;
+  localparam integer VC_LOCAL_I = VPG - 1;
+  localparam [2:0] VC_LOCAL = VC_LOCAL_I[2:0];
+
+  integer v;
+  integer g;
+  integer b;
+  integer i;
+
+  // Message framing travels inside the slots and is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rb_unused_framing = ^{up_slot_som, up_slot_eom};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gather slots in tail rows
+  wire [NV*RW-1:0] rb_tail_row;
+  wire [NV*3-1:0] rb_tail_cnt;
+  wire [NV*3-1:0] rb_tail_cnt_next;
+  wire [NV-1:0] rb_done;
+  wire [NV*RW-1:0] rb_done_row;
+
+  tbl_rxbuf_gather u_gather (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_flush        (lc_flush),
+      .up_valid        (up_valid),
+      .up_slot_valid   (up_slot_valid),
+      .up_slot_vc      (up_slot_vc),
+      .up_slots        (up_slots),
+      .ga_tail_row     (rb_tail_row),
+      .ga_tail_cnt     (rb_tail_cnt),
+      .ga_tail_cnt_next(rb_tail_cnt_next),
+      .ga_done         (rb_done),
+      .ga_done_row     (rb_done_row)
+  );
+
+  // Queue full rows for the banks. The drop flag, counts and steal flag are
+  // read by the bound checker and the unit testbench only.
+  wire [NV-1:0] rb_push_taken;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rb_wq_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rb_wq_valid;
+  wire [2:0] rb_wq_vc;
+  wire [RW-1:0] rb_wq_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] rb_wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rb_wr_en;
+  reg rb_must_write;
+
+  tbl_rxbuf_wq u_wq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .wq_push      (rb_done),
+      .wq_push_row  (rb_done_row),
+      .wq_push_taken(rb_push_taken),
+      .wq_drop      (rb_wq_drop),
+      .wq_pop       (rb_wr_en),
+      .wq_pop_sure  (rb_must_write),
+      .wq_head_valid(rb_wq_valid),
+      .wq_head_vc   (rb_wq_vc),
+      .wq_head_row  (rb_wq_row),
+      .wq_count     (rb_wq_count)
+  );
+
+  // Hold per-VC list state
+  reg [AW-1:0] rb_head_q[0:NV-1];
+  reg [AW-1:0] rb_last_q[0:NV-1];
+  reg [CNT_W-1:0] rb_ram_rows_q[0:NV-1];
+  reg [3:0] rb_wq_rows_q[0:NV-1];
+  reg [2:0] rb_rd_off_q[0:NV-1];
+  reg [NV-1:0] rb_ram_nz_q;
+  reg [NV-1:0] rb_ram_many_q;
+  reg [NV-1:0] rb_avail_q;
+
+  // Connect the free lists
+  wire [NB-1:0] rb_has_free;
+  wire [NB*BANK_AW-1:0] rb_alloc_row;
+  wire [NB-1:0] rb_rd_en;
+  reg [BANK_AW-1:0] rb_rd_row[0:NB-1];
+  reg [NB-1:0] rb_wr_bank_oh;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NB*9-1:0] rb_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Group g reads only its own VCs (g * VPG onwards), so the VC number is
+  // rebuilt from the group and the low bits of the request. In the switch
+  // build this makes every per-group lookup a constant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NCONS*3-1:0] rb_req_vc_in = cn_req_vc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NCONS*3-1:0] rb_group_base;
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < NCONS; gq = gq + 1) begin : g_group
+      localparam integer BASE = gq * VPG;
+      assign rb_group_base[3*gq+:3] = BASE[2:0];
+    end
+  endgenerate
+
+  // Classify each request. A flush does not gate requests, which keeps it
+  // off the ready path. Every register it clears takes the flush over the
+  // update of the same cycle.
+  reg [2:0] rb_req_vc[0:NCONS-1];
+  reg [NCONS-1:0] rb_want_ram;
+  reg [NCONS-1:0] rb_want_tail;
+  reg [1:0] rb_req_bank[0:NCONS-1];
+  reg [NB-1:0] rb_bank_wanted;
+
+  always @* begin
+    rb_bank_wanted = {NB{1'b0}};
+    for (g = 0; g < NCONS; g = g + 1) begin
+      rb_req_vc[g] = rb_group_base[3*g+:3] | (rb_req_vc_in[3*g+:3] & VC_LOCAL);
+      rb_req_bank[g] = rb_head_q[rb_req_vc[g]][AW-1:BANK_AW];
+      rb_want_ram[g] = cn_req_valid[g] && rb_ram_nz_q[rb_req_vc[g]];
+      rb_want_tail[g] = cn_req_valid[g] && !rb_ram_nz_q[rb_req_vc[g]] &&
+          (rb_wq_rows_q[rb_req_vc[g]] == 4'd0) &&
+          (rb_tail_cnt[3*rb_req_vc[g]+:3] > rb_rd_off_q[rb_req_vc[g]]);
+      if (rb_want_ram[g]) rb_bank_wanted[rb_req_bank[g]] = 1'b1;
+    end
+  end
+
+  // Decide whether the queued row must be written this cycle. With Q rows
+  // queued and S slots in the tail rows, one beat adds at most one row to
+  // Q + S / 8. Writing whenever 8Q + S >= 64 therefore keeps Q at 8 or
+  // less. Below that the row waits for a bank that no consumer reads.
+  // 8Q + S counts the slots not yet written to a bank, since a completed row
+  // moves its 8 slots from S to 8Q, so it is kept in one register.
+  reg [6:0] rb_unwritten_q;
+  reg [3:0] rb_beat_slots;
+  reg [1:0] rb_wr_ptr_q;
+  reg [1:0] rb_force_bank;
+  reg rb_force_found;
+  reg [1:0] rb_force_cand;
+
+  always @* begin
+    rb_beat_slots = 4'd0;
+    for (i = 0; i < TBL_BEAT_SLOTS; i = i + 1)
+    rb_beat_slots = rb_beat_slots + {3'd0, up_valid && up_slot_valid[i]};
+    rb_force_bank  = 2'd0;
+    rb_force_found = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      rb_force_cand = rb_wr_ptr_q + b[1:0];
+      if (!rb_force_found && rb_has_free[rb_force_cand]) begin
+        rb_force_bank  = rb_force_cand;
+        rb_force_found = 1'b1;
+      end
+    end
+    rb_must_write = rb_wq_valid && rb_force_found && (rb_unwritten_q >= 7'd64);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rb_unwritten_q <= 7'd0;
+    else if (lc_flush) rb_unwritten_q <= 7'd0;
+    else rb_unwritten_q <= rb_unwritten_q + {3'd0, rb_beat_slots} - {3'd0, rb_wr_en, 3'd0};
+  end
+
+  // Grant each bank to one reader, round robin. A forced row write takes
+  // its bank first and that bank's reader waits a cycle.
+  reg [GW-1:0] rb_rr_q[0:NB-1];
+  reg [NCONS-1:0] rb_grant;
+  reg [NB-1:0] rb_rd_en_r;
+  reg [GW-1:0] rb_rd_grp[0:NB-1];
+  reg [2:0] rb_rd_vc[0:NB-1];
+  reg [GW-1:0] rb_pick;
+  integer rb_idx;
+
+  always @* begin
+    rb_grant = {NCONS{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      rb_rd_en_r[b] = 1'b0;
+      rb_rd_grp[b]  = {GW{1'b0}};
+      for (i = 1; i <= NCONS; i = i + 1) begin
+        rb_idx = {{(32 - GW) {1'b0}}, rb_rr_q[b]} + i;
+        if (rb_idx >= NCONS) rb_idx = rb_idx - NCONS;
+        rb_pick = rb_idx[GW-1:0];
+        if (!rb_rd_en_r[b] && !(rb_must_write && rb_force_bank == b[1:0]) &&
+            rb_want_ram[rb_pick] && (rb_req_bank[rb_pick] == b[1:0])) begin
+          rb_rd_en_r[b] = 1'b1;
+          rb_rd_grp[b]  = rb_pick;
+        end
+      end
+      rb_rd_vc[b]  = rb_req_vc[rb_rd_grp[b]];
+      rb_rd_row[b] = rb_head_q[rb_rd_vc[b]][BANK_AW-1:0];
+      if (rb_rd_en_r[b]) rb_grant[rb_rd_grp[b]] = 1'b1;
+    end
+  end
+
+  assign rb_rd_en = rb_rd_en_r;
+  assign cn_req_ready = rb_grant | rb_want_tail;
+
+  // Write the queued row to the forced bank, or else to the first idle bank
+  // with a free row after the last bank written. A bank is read exactly when
+  // it is wanted and not forced, so the pick does not wait for the grants.
+  reg [1:0] rb_wr_bank;
+  reg rb_wr_found;
+  reg [1:0] rb_wr_cand;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rb_wr_steal = rb_must_write && rb_bank_wanted[rb_force_bank];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    rb_wr_bank  = rb_force_bank;
+    rb_wr_found = rb_must_write;
+    for (b = 0; b < NB; b = b + 1) begin
+      rb_wr_cand = rb_wr_ptr_q + b[1:0];
+      if (!rb_wr_found && rb_has_free[rb_wr_cand] && !rb_bank_wanted[rb_wr_cand]) begin
+        rb_wr_bank  = rb_wr_cand;
+        rb_wr_found = 1'b1;
+      end
+    end
+    rb_wr_bank_oh = {NB{1'b0}};
+    if (rb_wq_valid && rb_wr_found) rb_wr_bank_oh[rb_wr_bank] = 1'b1;
+  end
+
+  assign rb_wr_en = rb_wq_valid && rb_wr_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_wr_ptr_q <= 2'd0;
+      for (b = 0; b < NB; b = b + 1) rb_rr_q[b] <= {GW{1'b0}};
+    end else begin
+      if (rb_wr_en) rb_wr_ptr_q <= rb_wr_bank + 2'd1;
+      for (b = 0; b < NB; b = b + 1) begin
+        if (rb_rd_en_r[b]) rb_rr_q[b] <= rb_rd_grp[b];
+      end
+    end
+  end
+
+  // Free list and RAM of each bank
+  wire [  NB*RW-1:0] rb_bank_rdata;
+  reg  [BANK_AW-1:0] rb_wr_row;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < NB; gb = gb + 1) begin : g_bank
+      tbl_rxbuf_free u_free (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .lc_flush      (lc_flush),
+          .fl_alloc      (rb_wr_bank_oh[gb]),
+          .fl_has_free   (rb_has_free[gb]),
+          .fl_alloc_row  (rb_alloc_row[BANK_AW*gb+:BANK_AW]),
+          .fl_release    (rb_rd_en[gb]),
+          .fl_release_row(rb_rd_row[gb]),
+          .fl_count      (rb_free_count[9*gb+:9])
+      );
+
+      tbl_ram_sp #(
+          .DEPTH(TBL_RB_BANK_ROWS),
+          .WIDTH(RW),
+          .AW   (BANK_AW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (rb_rd_en[gb] || rb_wr_bank_oh[gb]),
+          .we   (rb_wr_bank_oh[gb]),
+          .addr (rb_wr_bank_oh[gb] ? rb_wr_row : rb_rd_row[gb]),
+          .wdata(rb_wq_row),
+          .rdata(rb_bank_rdata[RW*gb+:RW])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    rb_wr_row = rb_alloc_row[BANK_AW*rb_wr_bank+:BANK_AW];
+  end
+
+  wire [AW-1:0] rb_wr_id = {rb_wr_bank, rb_wr_row};
+
+  // Link the written row behind the last row of its VC. Each bank keeps the
+  // successors of its own rows, so the row read in a bank is looked up there.
+  wire rb_link_we = rb_wr_en && rb_ram_nz_q[rb_wq_vc];
+  wire [AW-1:0] rb_link_at = rb_last_q[rb_wq_vc];
+  wire [NB*AW-1:0] rb_rd_next_flat;
+  reg [AW-1:0] rb_rd_next[0:NB-1];
+
+  generate
+    for (gb = 0; gb < NB; gb = gb + 1) begin : g_link
+      reg [AW-1:0] rb_link_q[0:TBL_RB_BANK_ROWS-1];
+
+      always @(posedge clk) begin
+        if (rb_link_we && rb_link_at[AW-1:BANK_AW] == gb)
+          rb_link_q[rb_link_at[BANK_AW-1:0]] <= rb_wr_id;
+      end
+
+      assign rb_rd_next_flat[AW*gb+:AW] = rb_link_q[rb_rd_row[gb]];
+    end
+  endgenerate
+
+  always @* begin
+    for (b = 0; b < NB; b = b + 1) rb_rd_next[b] = rb_rd_next_flat[AW*b+:AW];
+  end
+
+  // Compute the next list state per VC
+  reg [NV-1:0] rb_cons_ram;
+  reg [NV-1:0] rb_cons_tail;
+  reg [AW-1:0] rb_cons_next[0:NV-1];
+  reg [NV-1:0] rb_app;
+  reg [AW-1:0] rb_head_n[0:NV-1];
+  reg [CNT_W-1:0] rb_ram_rows_n[0:NV-1];
+  reg [3:0] rb_wq_rows_n[0:NV-1];
+  reg [2:0] rb_rd_off_n[0:NV-1];
+  reg [NV-1:0] rb_ram_nz_n;
+  reg [NV-1:0] rb_avail_n;
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1) begin
+      rb_cons_ram[v]  = 1'b0;
+      rb_cons_next[v] = rb_rd_next[0];
+      for (b = 0; b < NB; b = b + 1) begin
+        if (rb_rd_en_r[b] && rb_rd_vc[b] == v[2:0]) begin
+          rb_cons_ram[v]  = 1'b1;
+          rb_cons_next[v] = rb_rd_next[b];
+        end
+      end
+      rb_cons_tail[v] = 1'b0;
+      for (g = 0; g < NCONS; g = g + 1) begin
+        if (rb_want_tail[g] && rb_req_vc[g] == v[2:0]) rb_cons_tail[v] = 1'b1;
+      end
+      rb_app[v] = rb_wr_en && (rb_wq_vc == v[2:0]);
+
+      if (rb_cons_ram[v] && rb_ram_many_q[v]) rb_head_n[v] = rb_cons_next[v];
+      else if (rb_app[v] && (rb_cons_ram[v] || !rb_ram_nz_q[v])) rb_head_n[v] = rb_wr_id;
+      else rb_head_n[v] = rb_head_q[v];
+
+      rb_ram_rows_n[v] = rb_ram_rows_q[v] + {{(CNT_W - 1) {1'b0}}, rb_app[v]} -
+          {{(CNT_W - 1) {1'b0}}, rb_cons_ram[v]};
+      rb_ram_nz_n[v] = rb_app[v] || (rb_cons_ram[v] ? rb_ram_many_q[v] : rb_ram_nz_q[v]);
+      rb_wq_rows_n[v] = rb_wq_rows_q[v] + {3'd0, rb_push_taken[v]} - {3'd0, rb_app[v]};
+
+      if (rb_cons_ram[v]) rb_rd_off_n[v] = 3'd0;
+      else if (rb_cons_tail[v]) rb_rd_off_n[v] = rb_tail_cnt[3*v+:3];
+      else rb_rd_off_n[v] = rb_rd_off_q[v];
+
+      rb_avail_n[v] = rb_ram_nz_n[v] || (rb_wq_rows_n[v] != 4'd0) ||
+          (rb_tail_cnt_next[3*v+:3] > rb_rd_off_n[v]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (v = 0; v < NV; v = v + 1) begin
+        rb_head_q[v] <= {AW{1'b0}};
+        rb_last_q[v] <= {AW{1'b0}};
+        rb_ram_rows_q[v] <= {CNT_W{1'b0}};
+        rb_wq_rows_q[v] <= 4'd0;
+        rb_rd_off_q[v] <= 3'd0;
+      end
+      rb_ram_nz_q <= {NV{1'b0}};
+      rb_ram_many_q <= {NV{1'b0}};
+      rb_avail_q <= {NV{1'b0}};
+    end else if (lc_flush) begin
+      for (v = 0; v < NV; v = v + 1) begin
+        rb_ram_rows_q[v] <= {CNT_W{1'b0}};
+        rb_wq_rows_q[v]  <= 4'd0;
+        rb_rd_off_q[v]   <= 3'd0;
+      end
+      rb_ram_nz_q <= {NV{1'b0}};
+      rb_ram_many_q <= {NV{1'b0}};
+      rb_avail_q <= {NV{1'b0}};
+    end else begin
+      for (v = 0; v < NV; v = v + 1) begin
+        rb_head_q[v] <= rb_head_n[v];
+        if (rb_app[v]) rb_last_q[v] <= rb_wr_id;
+        rb_ram_rows_q[v] <= rb_ram_rows_n[v];
+        rb_wq_rows_q[v]  <= rb_wq_rows_n[v];
+        rb_rd_off_q[v]   <= rb_rd_off_n[v];
+        rb_ram_many_q[v] <= (rb_ram_rows_n[v] > {{(CNT_W - 1) {1'b0}}, 1'b1});
+      end
+      rb_ram_nz_q <= rb_ram_nz_n;
+      rb_avail_q  <= rb_avail_n;
+    end
+  end
+
+  // Register the accepted request
+  reg [NCONS-1:0] rb_s1_valid_q;
+  reg [NCONS-1:0] rb_s1_tail_q;
+  reg [2:0] rb_s1_vc_q[0:NCONS-1];
+  reg [2:0] rb_s1_first_q[0:NCONS-1];
+  reg [3:0] rb_s1_count_q[0:NCONS-1];
+  reg [1:0] rb_s1_bank_q[0:NCONS-1];
+  reg [NCONS*RW-1:0] rb_s1_row_q;
+  wire [NCONS-1:0] rb_accept = cn_req_valid & cn_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_s1_valid_q <= {NCONS{1'b0}};
+      rb_s1_tail_q  <= {NCONS{1'b0}};
+      for (g = 0; g < NCONS; g = g + 1) begin
+        rb_s1_vc_q[g] <= 3'd0;
+        rb_s1_first_q[g] <= 3'd0;
+        rb_s1_count_q[g] <= 4'd0;
+        rb_s1_bank_q[g] <= 2'd0;
+      end
+    end else begin
+      rb_s1_valid_q <= rb_accept;
+      rb_s1_tail_q  <= rb_want_tail;
+      for (g = 0; g < NCONS; g = g + 1) begin
+        if (rb_accept[g]) begin
+          rb_s1_vc_q[g] <= rb_req_vc[g];
+          rb_s1_first_q[g] <= rb_rd_off_q[rb_req_vc[g]];
+          rb_s1_bank_q[g] <= rb_req_bank[g];
+          if (rb_want_tail[g])
+            rb_s1_count_q[g] <= {1'b0, rb_tail_cnt[3*rb_req_vc[g]+:3]} -
+                {1'b0, rb_rd_off_q[rb_req_vc[g]]};
+          else rb_s1_count_q[g] <= 4'd8 - {1'b0, rb_rd_off_q[rb_req_vc[g]]};
+        end
+      end
+    end
+  end
+
+  // Capture tail data now, because the row may move on next cycle
+  always @(posedge clk) begin
+    for (g = 0; g < NCONS; g = g + 1) begin
+      if (rb_want_tail[g]) rb_s1_row_q[RW*g+:RW] <= rb_tail_row[RW*rb_req_vc[g]+:RW];
+    end
+  end
+
+  // Return the row two cycles after the request
+  reg [NCONS-1:0] rb_s2_valid_q;
+  reg [2:0] rb_s2_vc_q[0:NCONS-1];
+  reg [2:0] rb_s2_first_q[0:NCONS-1];
+  reg [3:0] rb_s2_count_q[0:NCONS-1];
+  reg [NCONS*RW-1:0] rb_s2_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_s2_valid_q <= {NCONS{1'b0}};
+      for (g = 0; g < NCONS; g = g + 1) begin
+        rb_s2_vc_q[g] <= 3'd0;
+        rb_s2_first_q[g] <= 3'd0;
+        rb_s2_count_q[g] <= 4'd0;
+      end
+    end else begin
+      rb_s2_valid_q <= rb_s1_valid_q;
+      for (g = 0; g < NCONS; g = g + 1) begin
+        if (rb_s1_valid_q[g]) begin
+          rb_s2_vc_q[g] <= rb_s1_vc_q[g];
+          rb_s2_first_q[g] <= rb_s1_first_q[g];
+          rb_s2_count_q[g] <= rb_s1_count_q[g];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (g = 0; g < NCONS; g = g + 1) begin
+      if (rb_s1_valid_q[g]) begin
+        if (rb_s1_tail_q[g]) rb_s2_row_q[RW*g+:RW] <= rb_s1_row_q[RW*g+:RW];
+        else rb_s2_row_q[RW*g+:RW] <= rb_bank_rdata[RW*rb_s1_bank_q[g]+:RW];
+      end
+    end
+  end
+
+  genvar gg;
+  generate
+    for (gg = 0; gg < NCONS; gg = gg + 1) begin : g_rsp
+      assign rb_rsp_valid[gg] = rb_s2_valid_q[gg];
+      assign rb_rsp_vc[3*gg+:3] = rb_s2_vc_q[gg];
+      assign rb_rsp_first[3*gg+:3] = rb_s2_first_q[gg];
+      assign rb_rsp_count[4*gg+:4] = rb_s2_count_q[gg];
+    end
+  endgenerate
+
+  assign rb_rsp_row  = rb_s2_row_q;
+  assign rb_vc_avail = rb_avail_q;
+
+  // Count pool occupancy
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16*TBL_CNT_W-1:0] rb_occ;
+  wire [TBL_CNT_W:0] rb_occ_shared;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tbl_rxbuf_occ #(
+      .NCONS(NCONS)
+  ) u_occ (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .up_valid     (up_valid),
+      .up_slot_valid(up_slot_valid),
+      .up_slot_vc   (up_slot_vc),
+      .up_slot_pool (up_slot_pool),
+      .cn_free_valid(cn_free_valid),
+      .cn_free_vc   (cn_free_vc),
+      .cn_free_pool (cn_free_pool),
+      .cn_free_cnt  (cn_free_cnt),
+      .oc_occ       (rb_occ),
+      .oc_shared    (rb_occ_shared),
+      .ev_overflow  (ev_overflow)
+  );
 
 endmodule

@@ -1,0 +1,180 @@
+// Receive buffer checker
+
+module tbl_rxbuf_chk #(
+    parameter int NCONS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [NCONS-1:0] cn_req_valid,
+    input logic [NCONS*3-1:0] cn_req_vc,
+    input logic [NCONS-1:0] cn_req_ready,
+    input logic [7:0] rb_vc_avail,
+    input logic [NCONS-1:0] rb_rsp_valid,
+    input logic [NCONS*3-1:0] rb_rsp_vc,
+    input logic [NCONS*3-1:0] rb_rsp_first,
+    input logic [NCONS*4-1:0] rb_rsp_count,
+    input logic wq_drop,
+    input logic [3:0] wq_count,
+    input logic [6:0] unwritten,
+    input logic [23:0] tail_cnt,
+    input logic wr_en,
+    input logic [2:0] wr_vc,
+    input logic [9:0] wr_id,
+    input logic [3:0] wr_bank_oh,
+    input logic [3:0] rd_en,
+    input logic [7:0] rd_row[4],
+    input logic [2:0] rd_vc[4],
+    input logic [7:0] ram_nz,
+    input logic [9:0] head[8],
+    input logic [9:0] last[8],
+    input logic [10:0] ram_rows[8],
+    input logic [35:0] free_count
+);
+
+  localparam int ROWS = 1024;
+
+  // Track the owner of each row (8 + VC, or zero when free)
+  logic [3:0] owner[ROWS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < ROWS; r++) owner[r] <= 4'd0;
+    end else if (lc_flush) begin
+      for (int r = 0; r < ROWS; r++) owner[r] <= 4'd0;
+    end else begin
+      for (int b = 0; b < 4; b++) begin
+        if (rd_en[b]) owner[{b[1:0], rd_row[b]}] <= 4'd0;
+      end
+      if (wr_en) owner[wr_id] <= {1'b1, wr_vc};
+    end
+  end
+
+  // Sum rows held by the lists and by the free lists
+  logic [11:0] rows_listed;
+  logic [11:0] rows_free;
+
+  always_comb begin
+    rows_listed = '0;
+    rows_free   = '0;
+    for (int v = 0; v < 8; v++) rows_listed += {1'b0, ram_rows[v]};
+    for (int b = 0; b < 4; b++) rows_free += {3'b0, free_count[9*b+:9]};
+  end
+
+  // Write queue
+  a_wq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !wq_drop);
+  a_wq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count <= 4'd8);
+
+  // Slots not yet written to a bank
+  logic [6:0] tail_slots;
+
+  always_comb begin
+    tail_slots = '0;
+    for (int v = 0; v < 8; v++) tail_slots += {4'b0, tail_cnt[3*v+:3]};
+  end
+
+  a_unwritten_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unwritten == {wq_count[3:0], 3'b000} + tail_slots);
+
+  // Rows and lists
+  a_alloc_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en && !lc_flush |-> owner[wr_id] == 4'd0);
+  a_rows_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_listed + rows_free == 12'(ROWS));
+
+  for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_read_owned_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_en[b] && !lc_flush |-> owner[{b[1:0], rd_row[b]}] == {1'b1, rd_vc[b]});
+    a_one_op_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rd_en[b] && wr_bank_oh[b]));
+  end
+
+  for (genvar v = 0; v < 8; v++) begin : g_vc
+    a_head_in_list :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_nz[v] |-> owner[head[v]] == {1'b1, 3'(v)} && owner[last[v]] == {1'b1, 3'(v)});
+    a_rows_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_nz[v] == (ram_rows[v] != 11'd0));
+  end
+
+  // Consumer handshakes and responses
+  for (genvar g = 0; g < NCONS; g++) begin : g_cons
+    wire accept = cn_req_valid[g] && cn_req_ready[g];
+    logic [1:0] acc_hist;
+    logic [5:0] vc_hist;
+
+    // Keep the last two accepts in flops. Verilator 5.052 gave false failures
+    // with $past of this combinational term, so the history is explicit.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_hist <= 2'b00;
+        vc_hist  <= '0;
+      end else begin
+        acc_hist <= {acc_hist[0], accept};
+        vc_hist  <= {vc_hist[2:0], cn_req_vc[3*g+:3]};
+      end
+    end
+
+    a_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=> cn_req_valid[g]);
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=> $stable(
+        cn_req_vc[3*g+:3]
+    ));
+    a_accept_avail :
+    assert property (@(posedge clk) disable iff (!rst_n) accept |-> rb_vc_avail[cn_req_vc[3*g+:3]]);
+    a_rsp_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 rb_rsp_valid[g]);
+    a_rsp_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rb_rsp_valid[g] |-> acc_hist[1] && rb_rsp_vc[3*g+:3] == vc_hist[5:3])
+    else $error("group %0d: response without a request two cycles before", g);
+    a_rsp_in_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rb_rsp_valid[g] |-> rb_rsp_count[4*g+:4] != 4'd0 &&
+        {1'b0, rb_rsp_first[3*g+:3]} + rb_rsp_count[4*g+:4] <= 4'd8);
+
+    a_vc_in_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cn_req_valid[g] |-> int'(cn_req_vc[3*g+:3]) / (8 / NCONS) == g);
+  end
+
+endmodule
+
+bind tbl_rxbuf tbl_rxbuf_chk #(
+    .NCONS(NCONS)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lc_flush    (lc_flush),
+    .cn_req_valid(cn_req_valid),
+    .cn_req_vc   (cn_req_vc),
+    .cn_req_ready(cn_req_ready),
+    .rb_vc_avail (rb_vc_avail),
+    .rb_rsp_valid(rb_rsp_valid),
+    .rb_rsp_vc   (rb_rsp_vc),
+    .rb_rsp_first(rb_rsp_first),
+    .rb_rsp_count(rb_rsp_count),
+    .wq_drop     (rb_wq_drop),
+    .wq_count    (rb_wq_count),
+    .unwritten   (rb_unwritten_q),
+    .tail_cnt    (rb_tail_cnt),
+    .wr_en       (rb_wr_en),
+    .wr_vc       (rb_wq_vc),
+    .wr_id       (rb_wr_id),
+    .wr_bank_oh  (rb_wr_bank_oh),
+    .rd_en       (rb_rd_en),
+    .rd_row      (rb_rd_row),
+    .rd_vc       (rb_rd_vc),
+    .ram_nz      (rb_ram_nz_q),
+    .head        (rb_head_q),
+    .last        (rb_last_q),
+    .ram_rows    (rb_ram_rows_q),
+    .free_count  (rb_free_count)
+);

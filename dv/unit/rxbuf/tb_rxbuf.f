@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/tbl_ram_sp.v
+rtl/link/tbl_rxbuf_gather.v
+rtl/link/tbl_rxbuf_wq.v
+rtl/link/tbl_rxbuf_free.v
+rtl/link/tbl_rxbuf_occ.v
+rtl/link/tbl_rxbuf.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_64x256.v
+dv/checkers/tbl_rxbuf_chk.sv
+dv/unit/rxbuf/tb_rxbuf_env.sv
+dv/unit/rxbuf/tb_rxbuf.sv

@@ -1,0 +1,64 @@
+// Receive buffer free rows of one bank
+
+module tbl_rxbuf_free (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire fl_alloc,
+    output wire fl_has_free,
+    output wire [7:0] fl_alloc_row,
+    input wire fl_release,
+    input wire [7:0] fl_release_row,
+    output wire [8:0] fl_count
+);
+
+  // Keep the shared definitions whole, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DEPTH = TBL_RB_BANK_ROWS;
+
+  // Rows never used since the flush are handed out in order. Only returned
+  // rows go through the FIFO, so a flush needs no pass over the array.
+  reg [8:0] fl_fresh_q;
+  reg [7:0] fl_fifo_q[0:DEPTH-1];
+  reg [7:0] fl_rd_q;
+  reg [7:0] fl_wr_q;
+  reg [8:0] fl_cnt_q;
+
+  wire fl_use_fifo = (fl_cnt_q != 9'd0);
+  wire fl_fresh_left = !fl_fresh_q[8];
+  wire fl_pop_fifo = fl_alloc && fl_use_fifo;
+  wire fl_pop_fresh = fl_alloc && !fl_use_fifo;
+
+  // Count free rows
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_fresh_q <= 9'd0;
+      fl_rd_q <= 8'd0;
+      fl_wr_q <= 8'd0;
+      fl_cnt_q <= 9'd0;
+    end else if (lc_flush) begin
+      fl_fresh_q <= 9'd0;
+      fl_rd_q <= 8'd0;
+      fl_wr_q <= 8'd0;
+      fl_cnt_q <= 9'd0;
+    end else begin
+      fl_fresh_q <= fl_fresh_q + {8'd0, fl_pop_fresh};
+      fl_rd_q <= fl_rd_q + {7'd0, fl_pop_fifo};
+      fl_wr_q <= fl_wr_q + {7'd0, fl_release};
+      fl_cnt_q <= fl_cnt_q + {8'd0, fl_release} - {8'd0, fl_pop_fifo};
+    end
+  end
+
+  // Return rows
+  always @(posedge clk) begin
+    if (fl_release) fl_fifo_q[fl_wr_q] <= fl_release_row;
+  end
+
+  assign fl_has_free = fl_use_fifo || fl_fresh_left;
+  assign fl_alloc_row = fl_use_fifo ? fl_fifo_q[fl_rd_q] : fl_fresh_q[7:0];
+  assign fl_count = (9'd256 - fl_fresh_q) + fl_cnt_q;
+
+endmodule

@@ -1,0 +1,108 @@
+// Receive buffer row-write queue
+
+module tbl_rxbuf_wq (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire [7:0] wq_push,
+    input wire [8*1024-1:0] wq_push_row,
+    output wire [7:0] wq_push_taken,
+    output wire wq_drop,
+    input wire wq_pop,
+    input wire wq_pop_sure,
+    output wire wq_head_valid,
+    output wire [2:0] wq_head_vc,
+    output wire [1023:0] wq_head_row,
+    output wire [3:0] wq_count
+);
+
+  // Keep the shared definitions whole, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NV = TBL_NUM_VC;
+  localparam integer DEPTH = TBL_RB_WQ_DEPTH;
+  localparam integer RW = TBL_BEAT_W;
+  localparam [3:0] DEPTH_N = 4'd8;
+
+  reg [DEPTH*RW-1:0] wq_row_q;
+  reg [2:0] wq_vc_q[0:DEPTH-1];
+  reg [2:0] wq_rd_q;
+  reg [2:0] wq_wr_q;
+  reg [3:0] wq_cnt_q;
+
+  integer v;
+  integer e;
+
+  // Order the pushing VCs and take those that fit. Only a pop known from
+  // registers counts toward the room, which keeps the late pop off this
+  // path. The writer forces that pop whenever the room could run short.
+  reg [3:0] wq_order[0:NV-1];
+  reg [3:0] wq_space;
+  reg [3:0] wq_taken_n;
+  reg [NV-1:0] wq_taken;
+
+  always @* begin
+    wq_space   = DEPTH_N - wq_cnt_q + {3'd0, wq_pop_sure};
+    wq_taken_n = 4'd0;
+    for (v = 0; v < NV; v = v + 1) begin
+      wq_order[v] = wq_taken_n;
+      wq_taken[v] = wq_push[v] && (wq_taken_n < wq_space);
+      wq_taken_n  = wq_taken_n + {3'd0, wq_taken[v]};
+    end
+  end
+
+  // Place each taken row at the write pointer plus its order
+  reg [NV-1:0] wq_sel[0:DEPTH-1];
+  reg [2:0] wq_in_vc[0:DEPTH-1];
+  reg [RW-1:0] wq_in_row[0:DEPTH-1];
+  reg [2:0] wq_slot;
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      wq_in_vc[e] = 3'd0;
+      for (v = 0; v < NV; v = v + 1) begin
+        wq_slot = wq_wr_q + wq_order[v][2:0];
+        wq_sel[e][v] = wq_taken[v] && (wq_slot == e[2:0]);
+        if (wq_sel[e][v]) wq_in_vc[e] = wq_in_vc[e] | v[2:0];
+      end
+      wq_in_row[e] = wq_push_row[RW*wq_in_vc[e]+:RW];
+    end
+  end
+
+  // Advance pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_rd_q  <= 3'd0;
+      wq_wr_q  <= 3'd0;
+      wq_cnt_q <= 4'd0;
+    end else if (lc_flush) begin
+      wq_rd_q  <= 3'd0;
+      wq_wr_q  <= 3'd0;
+      wq_cnt_q <= 4'd0;
+    end else begin
+      wq_rd_q  <= wq_rd_q + {2'd0, wq_pop};
+      wq_wr_q  <= wq_wr_q + wq_taken_n[2:0];
+      wq_cnt_q <= wq_cnt_q + wq_taken_n - {3'd0, wq_pop};
+    end
+  end
+
+  // Store rows
+  always @(posedge clk) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (|wq_sel[e]) begin
+        wq_row_q[RW*e+:RW] <= wq_in_row[e];
+        wq_vc_q[e] <= wq_in_vc[e];
+      end
+    end
+  end
+
+  assign wq_push_taken = wq_taken;
+  assign wq_drop = |(wq_push & ~wq_taken);
+  assign wq_head_valid = (wq_cnt_q != 4'd0);
+  assign wq_head_vc = wq_vc_q[wq_rd_q];
+  assign wq_head_row = wq_row_q[RW*wq_rd_q+:RW];
+  assign wq_count = wq_cnt_q;
+
+endmodule
