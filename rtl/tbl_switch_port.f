@@ -4,9 +4,16 @@ rtl/common/tbl_ram_sp.v
 rtl/link/tbl_link_ctrl.v
 rtl/link/tbl_rx_check.v
 rtl/link/tbl_rx_unpack.v
+rtl/link/tbl_rxbuf_free.v
+rtl/link/tbl_rxbuf_gather.v
+rtl/link/tbl_rxbuf_occ.v
+rtl/link/tbl_rxbuf_wq.v
 rtl/link/tbl_rxbuf.v
 rtl/link/tbl_credit_ret.v
 rtl/link/tbl_credit_trk.v
+rtl/link/tbl_tx_srcq.v
+rtl/link/tbl_tx_arb.v
+rtl/link/tbl_tx_align.v
 rtl/link/tbl_tx_packer.v
 rtl/link/tbl_tx_commit.v
 rtl/link/tbl_replay.v
