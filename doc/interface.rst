@@ -293,6 +293,12 @@ written, the message carries strobe slots: one when it has up to eight data
 slots, two otherwise. Strobe bit ``16d+b`` enables byte ``b`` of data slot
 ``d``, and strobe slot ``k`` holds bits ``[128k+127:128k]`` of that vector.
 
+A receiver counts a message as malformed when its header gives more than 16
+data slots, when a header slot appears inside a message, when a data or strobe
+slot appears outside one, or when the strobe slots do not match the header. It
+then resynchronizes at the next header slot. Empty slots inside a message are
+skipped.
+
 Source and destination dies, and a tag in every response, let a switch route
 each response back to its requester and let the requester match write
 responses by tag rather than by order.
@@ -381,10 +387,11 @@ After reset, a link failure, a software restart (``LINK_CTRL``) or a peer reset,
 a side initializes. It discards its kept flits, empties its receive buffer, sets
 every sequence number, ack and credit counter to zero, and then waits
 ``INIT_QUIET`` cycles, in which it ignores every flit it receives. This quiet
-period must be longer than the round trip of the channel, so that nothing sent
-by the peer before it saw this side's init can be taken as part of the new
-session. The reset value, 1,024 cycles, covers channels of up to 400 cycles
-each way.
+period must be longer than the round trip of the channel plus the peer's
+reaction to the first init (about 2L + 10 cycles for a latency of L cycles each
+way), so that nothing sent by the peer before it saw this side's init can be
+taken as part of the new session. The reset value, 1,024 cycles, covers channels
+of up to 500 cycles each way.
 
 From the start of initialization a side sends init flits with init-ack clear.
 After the quiet period, once it receives the peer's init flit, it sends init
@@ -456,11 +463,19 @@ responses stall cannot take all 256. A read is issued only once the 32 KB
 response staging buffer has room for its data, so read data never waits at the
 HBM port.
 
-Address-contiguous requests of one source port and class that sit next to each
-other in their VC are merged into one HBM burst when they all lie in one aligned
-256-byte block. The response is split back into one message per request.
-Responses return on the response VC of the request's class with the responder's
-``DIE_ID`` as source die.
+Address-contiguous requests of one source port, class and source die that sit
+next to each other in their VC are merged into one HBM burst when they all lie
+in one aligned 256-byte block. Reads merge with reads and full writes with full
+writes. Partial writes are never merged. The response is split back into one
+message per request. Responses return on the response VC of the request's class
+with the responder's ``DIE_ID`` as source die.
+
+Write data may be presented on the W channel before or with its AW, as AXI4
+allows. A response message that arrives on a request VC is dropped and its
+slots are freed. On a peer reset or link failure, queued requests are dropped,
+except a burst whose address is already valid on the HBM port, which completes
+its handshakes. The responses of every transaction issued before that point are
+taken from HBM and dropped.
 
 Registers
 ---------
@@ -496,8 +511,10 @@ Address    Name                Access  Reset        Fields
 0x114      CNT_PROTOCOL        RC      0            malformed messages and pool overflows
 =========  ==================  ======  ===========  =================================================
 
-Counters are 32 bits and saturate. Any write to a counter clears it. A weight of
-0 is taken as 1. Weights, caps and limits may be changed while traffic runs and
+Counters are 32 bits and saturate. Any write to a counter clears it, whatever
+its data and strobes, and an event in the same cycle counts as one. An event
+wins over a write-one-to-clear of its interrupt bit in the same cycle. A weight
+of 0 is taken as 1. Weights, caps and limits may be changed while traffic runs and
 take effect within a few cycles. The link reads ``INIT_QUIET`` when
 initialization starts.
 
@@ -518,7 +535,7 @@ Bit  Name        Set by
 5    PROTOCOL    a malformed message or a pool overflow at the receiver
 6    LINK_FAIL   the retry limit was reached and the link failed
 7    PEER_RESET  an init flit with init-ack clear while up
-8    LINK_UP     the link came up
+8    LINK_UP     the link came up (set when LINK_STATUS.up rises)
 ===  ==========  ========================================================
 
 Errors
@@ -540,7 +557,7 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                                                                  earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
 pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
-malformed header or slot kinds  slots dropped to the next header                 ``CNT_PROTOCOL``, IRQ bit 5
+malformed header or slot kinds  receiver resynchronizes at the next header      ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
