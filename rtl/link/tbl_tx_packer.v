@@ -1,4 +1,4 @@
-// tbl_tx_packer
+// Transmit flit packer
 
 module tbl_tx_packer #(
     parameter integer NSRC = 20,
@@ -30,13 +30,137 @@ module tbl_tx_packer #(
     output wire [29:0] pk_flit_kinds
 );
 
-  assign src_ready = {NSRC{1'b0}};
-  assign pk_debit_valid = {2{1'b0}};
-  assign pk_debit_vc = {6{1'b0}};
-  assign pk_debit_pool = {2{1'b0}};
-  assign pk_debit_cnt = {10{1'b0}};
-  assign pk_flit_valid = 1'b0;
-  assign pk_flit_data = {2048{1'b0}};
-  assign pk_flit_kinds = {30{1'b0}};
+  // The shared definitions hold many constants this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SRC_W = (NSRC > 1) ? $clog2(NSRC) : 1;
+  // Ten rows per source rather than the six that one source at link rate needs.
+  // Under saturation a weight-4 source must hold most of its quantum as complete
+  // ungranted messages beside the rows already granted, or the weights do not hold.
+  localparam integer SQ_DEPTH = 10;
+
+  wire [NSRC-1:0] desc_head_valid;
+  wire [NSRC*5-1:0] desc_head_slots;
+  wire [NSRC*5-1:0] desc_head_charge;
+  wire [NSRC*2-1:0] desc_head_rows;
+  wire [NSRC*4-1:0] desc_head_last;
+  wire [NSRC-1:0] desc_next_valid;
+  wire [NSRC*5-1:0] desc_next_slots;
+  wire [NSRC-1:0] desc_pop;
+
+  wire [NSRC*1024-1:0] head_row;
+  wire [NSRC*16-1:0] head_kinds;
+  wire [NSRC*1024-1:0] next_row;
+  wire [NSRC*16-1:0] next_kinds;
+  wire [NSRC*2-1:0] rd_pop;
+
+  wire [1:0] gnt_valid;
+  wire [2*SRC_W-1:0] gnt_src;
+  wire [5:0] gnt_vc;
+  wire [1:0] gnt_pool;
+  wire [9:0] gnt_slots;
+  wire [3:0] gnt_rows;
+  wire [7:0] gnt_last;
+  wire grant_room;
+
+  // Source queues
+  genvar gs;
+  generate
+    for (gs = 0; gs < NSRC; gs = gs + 1) begin : g_srcq
+      tbl_tx_srcq #(
+          .DEPTH(SQ_DEPTH)
+      ) u_srcq (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .flush           (lc_flush),
+          .wr_valid        (src_valid[gs]),
+          .wr_ready        (src_ready[gs]),
+          .wr_row          (src_row[1024*gs+:1024]),
+          .wr_nslots       (src_nslots[4*gs+:4]),
+          .wr_eom          (src_eom[gs]),
+          .rd_pop          (rd_pop[2*gs+:2]),
+          .rd_head_row     (head_row[1024*gs+:1024]),
+          .rd_head_kinds   (head_kinds[16*gs+:16]),
+          .rd_next_row     (next_row[1024*gs+:1024]),
+          .rd_next_kinds   (next_kinds[16*gs+:16]),
+          .desc_pop        (desc_pop[gs]),
+          .desc_head_valid (desc_head_valid[gs]),
+          .desc_head_slots (desc_head_slots[5*gs+:5]),
+          .desc_head_charge(desc_head_charge[5*gs+:5]),
+          .desc_head_rows  (desc_head_rows[2*gs+:2]),
+          .desc_head_last  (desc_head_last[4*gs+:4]),
+          .desc_next_valid (desc_next_valid[gs]),
+          .desc_next_slots (desc_next_slots[5*gs+:5])
+      );
+    end
+  endgenerate
+
+  // Credit check and arbitration
+  tbl_tx_arb #(
+      .NSRC    (NSRC),
+      .SRC_VC  (SRC_VC),
+      .SRC_PORT(SRC_PORT),
+      .SRC_W   (SRC_W)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lc_up           (lc_up),
+      .lc_flush        (lc_flush),
+      .grant_room      (grant_room),
+      .desc_head_valid (desc_head_valid),
+      .desc_head_slots (desc_head_slots),
+      .desc_head_charge(desc_head_charge),
+      .desc_head_rows  (desc_head_rows),
+      .desc_head_last  (desc_head_last),
+      .desc_next_valid (desc_next_valid),
+      .desc_next_slots (desc_next_slots),
+      .desc_pop        (desc_pop),
+      .cfg_vc_weight   (cfg_vc_weight),
+      .cfg_port_weight (cfg_port_weight),
+      .cfg_vc_cap      (cfg_vc_cap),
+      .trk_res_avail   (trk_res_avail),
+      .trk_sh_used     (trk_sh_used),
+      .trk_sh_avail    (trk_sh_avail),
+      .gnt_valid_q     (gnt_valid),
+      .gnt_src_q       (gnt_src),
+      .gnt_vc_q        (gnt_vc),
+      .gnt_pool_q      (gnt_pool),
+      .gnt_slots_q     (gnt_slots),
+      .gnt_rows_q      (gnt_rows),
+      .gnt_last_q      (gnt_last)
+  );
+
+  // Debit the tracker in the grant cycle
+  assign pk_debit_valid = gnt_valid & {2{~lc_flush}};
+  assign pk_debit_vc = gnt_vc;
+  assign pk_debit_pool = gnt_pool;
+  assign pk_debit_cnt = gnt_slots;
+
+  // Slot aligner
+  tbl_tx_align #(
+      .NSRC (NSRC),
+      .SRC_W(SRC_W)
+  ) u_align (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (lc_flush),
+      .gnt_valid    (gnt_valid),
+      .gnt_src      (gnt_src),
+      .gnt_pool     (gnt_pool),
+      .gnt_rows     (gnt_rows),
+      .gnt_last     (gnt_last),
+      .grant_room   (grant_room),
+      .head_row     (head_row),
+      .head_kinds   (head_kinds),
+      .next_row     (next_row),
+      .next_kinds   (next_kinds),
+      .rd_pop       (rd_pop),
+      .pk_flit_valid(pk_flit_valid),
+      .pk_flit_ready(pk_flit_ready),
+      .pk_flit_data (pk_flit_data),
+      .pk_flit_kinds(pk_flit_kinds)
+  );
 
 endmodule

@@ -1,0 +1,75 @@
+// Transmit arbiter checker
+
+module tbl_tx_arb_chk #(
+    parameter int NSRC  = 20,
+    parameter int SRC_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_up,
+    input logic lc_flush,
+    input logic grant_room,
+    input logic [NSRC-1:0] desc_head_valid,
+    input logic [NSRC-1:0] desc_pop,
+    input logic [1:0] gnt_valid_q,
+    input logic [2*SRC_W-1:0] gnt_src_q,
+    input logic signed [13:0] port_def_q[NSRC],
+    input logic signed [13:0] vc_def_q[8]
+);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_pop & ~desc_head_valid) == '0)
+  else $error("grant to a source with no complete message");
+
+  a_pop_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop != '0 |-> lc_up && grant_room && !lc_flush)
+  else $error("grant while the link is down, the aligner is full or a flush is on");
+
+  a_pop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(desc_pop) <= 2)
+  else $error("more than two grants in one cycle");
+
+  a_gnt_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_valid_q == 2'b11 |-> gnt_src_q[0+:SRC_W] != gnt_src_q[SRC_W+:SRC_W])
+  else $error("two grants to one source in one cycle");
+
+  a_gnt_order :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid_q[1] |-> gnt_valid_q[0])
+  else $error("second grant without a first");
+
+  // Deficits stay between the overdraft bound and one quantum of the largest weight
+  logic def_ok;
+  always_comb begin
+    def_ok = 1'b1;
+    for (int s = 0; s < NSRC; s++) begin
+      if (port_def_q[s] < -14'sd256 || port_def_q[s] > 14'sd4080) def_ok = 1'b0;
+    end
+    for (int v = 0; v < 8; v++) begin
+      if (vc_def_q[v] < -14'sd256 || vc_def_q[v] > 14'sd4080) def_ok = 1'b0;
+    end
+  end
+
+  a_deficit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) def_ok)
+  else $error("deficit out of range");
+
+endmodule
+
+bind tbl_tx_arb tbl_tx_arb_chk #(
+    .NSRC (NSRC),
+    .SRC_W(SRC_W)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lc_up          (lc_up),
+    .lc_flush       (lc_flush),
+    .grant_room     (grant_room),
+    .desc_head_valid(desc_head_valid),
+    .desc_pop       (desc_pop),
+    .gnt_valid_q    (gnt_valid_q),
+    .gnt_src_q      (gnt_src_q),
+    .port_def_q     (port_def_q),
+    .vc_def_q       (vc_def_q)
+);

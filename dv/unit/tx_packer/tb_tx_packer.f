@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/link/tbl_tx_srcq.v
+rtl/link/tbl_tx_arb.v
+rtl/link/tbl_tx_align.v
+rtl/link/tbl_tx_packer.v
+dv/checkers/tbl_tx_srcq_chk.sv
+dv/checkers/tbl_tx_arb_chk.sv
+dv/checkers/tbl_tx_align_chk.sv
+dv/checkers/tbl_tx_packer_chk.sv
+dv/unit/tx_packer/tb_tx_packer.sv

@@ -1,0 +1,776 @@
+// Flit packer unit testbench
+
+module tb_tx_packer;
+
+`ifdef TB_SWITCH
+  localparam bit SWITCH_BUILD = 1'b1;
+`else
+  localparam bit SWITCH_BUILD = 1'b0;
+`endif
+  localparam int NSRC = SWITCH_BUILD ? 8 : 20;
+  localparam int NVC = 8;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int DRAIN_CYCLES = 20000;
+
+  // Source maps. In the endpoint port p class c is source 4p+c and class c
+  // responses are source 16+c. In the switch port source v is VC v.
+  function automatic logic [NSRC*3-1:0] vc_map();
+    for (int s = 0; s < NSRC; s++) begin
+      if (SWITCH_BUILD) vc_map[3*s+:3] = 3'(s);
+      else vc_map[3*s+:3] = (s < 16) ? 3'(s % 4) : 3'(s - 12);
+    end
+  endfunction
+
+  function automatic logic [NSRC*2-1:0] port_map();
+    for (int s = 0; s < NSRC; s++) port_map[2*s+:2] = (SWITCH_BUILD || s >= 16) ? 2'd0 : 2'(s / 4);
+  endfunction
+
+  localparam logic [NSRC*3-1:0] SRC_VC = vc_map();
+  localparam logic [NSRC*2-1:0] SRC_PORT = port_map();
+
+  // Message and slot encodings as the flit format defines them
+  localparam int OP_RD_REQ = 0;
+  localparam int OP_WR_REQ = 1;
+  localparam int OP_RD_RSP = 2;
+  localparam int OP_WR_RSP = 3;
+  localparam logic [1:0] SK_EMPTY = 2'd0;
+  localparam logic [1:0] SK_HDR = 2'd1;
+  localparam logic [1:0] SK_DATA = 2'd2;
+  localparam logic [1:0] SK_STRB = 2'd3;
+
+  // Traffic shapes
+  localparam int MIX_RANDOM = 0;
+  localparam int MIX_W64 = 1;
+  localparam int MIX_W64_256 = 2;
+  localparam int MIX_W17 = 3;
+  localparam int MIX_W16 = 4;
+
+  class tb_msg;
+    int src;
+    int op;
+    int total;
+    int charge;
+    int vc;
+    int born;
+    logic [127:0] slot[$];
+    logic [1:0] kind[$];
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic lc_up = 1'b0;
+  logic lc_flush = 1'b0;
+  logic [NSRC-1:0] src_valid = '0;
+  wire [NSRC-1:0] src_ready;
+  logic [NSRC*1024-1:0] src_row = '0;
+  logic [NSRC*4-1:0] src_nslots = '0;
+  logic [NSRC-1:0] src_eom = '0;
+  logic [63:0] cfg_vc_weight = {8{8'd1}};
+  logic [31:0] cfg_port_weight = {4{8'd1}};
+  logic [103:0] cfg_vc_cap = {8{13'd7552}};
+  logic [103:0] trk_res_avail = {8{13'd64}};
+  logic [103:0] trk_sh_used = '0;
+  logic [12:0] trk_sh_avail = 13'd7552;
+  wire [1:0] pk_debit_valid;
+  wire [5:0] pk_debit_vc;
+  wire [1:0] pk_debit_pool;
+  wire [9:0] pk_debit_cnt;
+  wire pk_flit_valid;
+  logic pk_flit_ready = 1'b0;
+  wire [2047:0] pk_flit_data;
+  wire [29:0] pk_flit_kinds;
+
+  tbl_tx_packer #(
+      .NSRC    (NSRC),
+      .SRC_VC  (SRC_VC),
+      .SRC_PORT(SRC_PORT)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lc_up          (lc_up),
+      .lc_flush       (lc_flush),
+      .src_valid      (src_valid),
+      .src_ready      (src_ready),
+      .src_row        (src_row),
+      .src_nslots     (src_nslots),
+      .src_eom        (src_eom),
+      .cfg_vc_weight  (cfg_vc_weight),
+      .cfg_port_weight(cfg_port_weight),
+      .cfg_vc_cap     (cfg_vc_cap),
+      .trk_res_avail  (trk_res_avail),
+      .trk_sh_used    (trk_sh_used),
+      .trk_sh_avail   (trk_sh_avail),
+      .pk_debit_valid (pk_debit_valid),
+      .pk_debit_vc    (pk_debit_vc),
+      .pk_debit_pool  (pk_debit_pool),
+      .pk_debit_cnt   (pk_debit_cnt),
+      .pk_flit_valid  (pk_flit_valid),
+      .pk_flit_ready  (pk_flit_ready),
+      .pk_flit_data   (pk_flit_data),
+      .pk_flit_kinds  (pk_flit_kinds)
+  );
+
+  always #1 clk = ~clk;
+
+  // Results
+  int checks = 0;
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  // Random numbers, the same sequence in every simulator
+  longint unsigned rng = 64'h9E3779B97F4A7C15;
+
+  function automatic int unsigned rnd32();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 7);
+    rng = rng ^ (rng << 17);
+    return rng[47:16];
+  endfunction
+
+  function automatic int rnd(input int n);
+    return int'(rnd32() % n);
+  endfunction
+
+  function automatic int rnd_range(input int lo, input int hi);
+    return lo + rnd(hi - lo + 1);
+  endfunction
+
+  function automatic logic [127:0] rnd_slot();
+    return {rnd32(), rnd32(), rnd32(), rnd32()};
+  endfunction
+
+  // Scenario settings
+  int mix[NSRC];
+  bit gen_on[NSRC];
+  int valid_pct = 100;
+  int ready_mode = 0;
+  int ready_pct = 100;
+  int ret_min = 1;
+  int ret_max = 1;
+  int res_size[NVC];
+  int sh_size = 7552;
+  bit lc_up_toggle = 1'b0;
+  bit weight_toggle = 1'b0;
+  logic [63:0] vc_weight = {8{8'd1}};
+  logic [31:0] port_weight = {4{8'd1}};
+
+  // Build a message for a source
+  function automatic tb_msg new_msg(input int s);
+    tb_msg m = new();
+    logic [127:0] hdr;
+    int len = 0;
+    int nstrb = 0;
+    int rlen = 0;
+    bit partial = 1'b0;
+    bit request = SWITCH_BUILD ? s < 4 : s < 16;
+    m.src = s;
+    m.vc  = int'(SRC_VC[3*s+:3]);
+    case (mix[s])
+      MIX_W64: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = 4;
+      end
+      MIX_W64_256: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = rnd_range(4, 16);
+      end
+      MIX_W17: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = 16;
+      end
+      MIX_W16: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = 15;
+      end
+      default: begin
+        m.op = request ? rnd(2) : 2 + rnd(2);
+        case (m.op)
+          OP_RD_REQ: rlen = rnd_range(1, 16);
+          OP_WR_REQ: begin
+            len = rnd_range(1, 16);
+            partial = rnd(3) == 0;
+          end
+          OP_RD_RSP: len = rnd_range(1, 16);
+          default:   len = 0;
+        endcase
+      end
+    endcase
+    if (partial) nstrb = (len > 8) ? 2 : 1;
+    m.total = 1 + nstrb + len;
+    m.charge = (m.op == OP_RD_REQ) ? 1 + rlen : m.total;
+    hdr = rnd_slot();
+    hdr[1:0] = m.op[1:0];
+    hdr[4:2] = m.vc[2:0];
+    hdr[10:6] = len[4:0];
+    hdr[11] = partial;
+    if (request) hdr[13:12] = SRC_PORT[2*s+:2];
+    if (m.op == OP_RD_REQ) hdr[46:42] = rlen[4:0];
+    m.slot.push_back(hdr);
+    m.kind.push_back(SK_HDR);
+    for (int i = 0; i < nstrb; i++) begin
+      m.slot.push_back(rnd_slot());
+      m.kind.push_back(SK_STRB);
+    end
+    for (int i = 0; i < len; i++) begin
+      m.slot.push_back(rnd_slot());
+      m.kind.push_back(SK_DATA);
+    end
+    return m;
+  endfunction
+
+  function automatic int source_of(input logic [127:0] hdr);
+    int vc = int'(hdr[4:2]);
+    if (SWITCH_BUILD) return vc;
+    if (vc < 4) return 4 * int'(hdr[13:12]) + vc;
+    return 16 + vc - 4;
+  endfunction
+
+  // Expected messages per source, debits in grant order, credits to return
+  tb_msg exp_q[NSRC][$];
+  int debit_vc_q[$];
+  int debit_pool_q[$];
+  int debit_cnt_q[$];
+  int ret_due_q[$];
+  int ret_vc_q[$];
+  int ret_pool_q[$];
+  int ret_cnt_q[$];
+
+  // Source drivers
+  tb_msg drv_msg[NSRC];
+  int drv_row[NSRC];
+  int accepted_msgs = 0;
+
+  task automatic present_row(input int s);
+    tb_msg m = drv_msg[s];
+    int first = 8 * drv_row[s];
+    int n = (m.total - first > 8) ? 8 : m.total - first;
+    for (int k = 0; k < 8; k++)
+      src_row[1024*s+128*k+:128] <= (k < n) ? m.slot[first+k] : rnd_slot();
+    src_nslots[4*s+:4] <= 4'(n);
+    src_eom[s] <= (first + n == m.total);
+    src_valid[s] <= 1'b1;
+  endtask
+
+  task automatic drive_sources();
+    bit taken;
+    for (int s = 0; s < NSRC; s++) begin
+      taken = src_valid[s] && src_ready[s];
+      if (taken) begin
+        if (src_eom[s]) begin
+          exp_q[s].push_back(drv_msg[s]);
+          accepted_msgs++;
+          drv_msg[s].born = cycle;
+          drv_msg[s] = null;
+        end else begin
+          drv_row[s]++;
+        end
+      end
+      if (src_valid[s] && !taken) continue;
+      if (drv_msg[s] != null) begin
+        if (rnd(100) < valid_pct) present_row(s);
+        else src_valid[s] <= 1'b0;
+      end else if (gen_on[s] && rnd(100) < valid_pct) begin
+        drv_msg[s] = new_msg(s);
+        drv_row[s] = 0;
+        present_row(s);
+      end else begin
+        src_valid[s] <= 1'b0;
+      end
+    end
+  endtask
+
+  // Credit tracker model
+  int used_res[NVC];
+  int used_sh[NVC];
+  int cap_now[NVC];
+  int cap_prev[NVC];
+  int cap_prev2[NVC];
+  int debits_seen = 0;
+  int peak_sh = 0;
+  int peak_res0 = 0;
+  int peak_cap0 = 0;
+  int credit_waits = 0;
+
+  function automatic int sh_total();
+    int t = 0;
+    for (int v = 0; v < NVC; v++) t += used_sh[v];
+    return t;
+  endfunction
+
+  task automatic track_credits();
+    int v, pool, cnt, cap_max;
+    for (int i = 0; i < 2; i++) begin
+      if (pk_debit_valid[i]) begin
+        v = int'(pk_debit_vc[3*i+:3]);
+        pool = int'(pk_debit_pool[i]);
+        cnt = int'(pk_debit_cnt[5*i+:5]);
+        cap_max = cap_now[v];
+        if (cap_prev[v] > cap_max) cap_max = cap_prev[v];
+        if (cap_prev2[v] > cap_max) cap_max = cap_prev2[v];
+        debits_seen++;
+        check(cnt >= 1 && cnt <= 19, $sformatf("debit %0d has count %0d", i, cnt));
+        if (pool == 0) begin
+          check(used_res[v] + cnt <= res_size[v], $sformatf(
+                "VC %0d reserved pool overdrawn: %0d used + %0d > %0d",
+                v,
+                used_res[v],
+                cnt,
+                res_size[v]
+                ));
+          used_res[v] += cnt;
+        end else begin
+          check(sh_total() + cnt <= sh_size, $sformatf(
+                "shared pool overdrawn: %0d used + %0d > %0d", sh_total(), cnt, sh_size));
+          check(used_sh[v] + cnt <= cap_max, $sformatf(
+                "VC %0d cap exceeded: %0d used + %0d > %0d", v, used_sh[v], cnt, cap_max));
+          used_sh[v] += cnt;
+        end
+        if (sh_total() > peak_sh) peak_sh = sh_total();
+        if (used_res[0] > peak_res0) peak_res0 = used_res[0];
+        if (used_sh[0] > peak_cap0) peak_cap0 = used_sh[0];
+        debit_vc_q.push_back(v);
+        debit_pool_q.push_back(pool);
+        debit_cnt_q.push_back(cnt);
+      end
+    end
+
+    // Return credits that are due
+    for (int i = ret_due_q.size() - 1; i >= 0; i--) begin
+      if (ret_due_q[i] <= cycle) begin
+        if (ret_pool_q[i] == 0) used_res[ret_vc_q[i]] -= ret_cnt_q[i];
+        else used_sh[ret_vc_q[i]] -= ret_cnt_q[i];
+        ret_due_q.delete(i);
+        ret_vc_q.delete(i);
+        ret_pool_q.delete(i);
+        ret_cnt_q.delete(i);
+      end
+    end
+
+    for (int w = 0; w < NVC; w++) begin
+      trk_res_avail[13*w+:13] <= 13'(res_size[w] - used_res[w]);
+      trk_sh_used[13*w+:13]   <= 13'(used_sh[w]);
+      cap_prev2[w] = cap_prev[w];
+      cap_prev[w]  = cap_now[w];
+      cap_now[w]   = int'(cfg_vc_cap[13*w+:13]);
+    end
+    trk_sh_avail <= 13'(sh_size - sh_total());
+  endtask
+
+  // Flit monitor
+  tb_msg mon_msg;
+  int mon_pos = 0;
+  int mon_pool = 0;
+  bit stat_on = 1'b0;
+  int stat_flits = 0;
+  int stat_flits3 = 0;
+  int stat_slots = 0;
+  int stat_ready = 0;
+  int stat_src_slots[NSRC];
+  int delivered_msgs = 0;
+  int partial_flits = 0;
+  int stat_lat_min = 0;
+
+  task automatic monitor_flits();
+    bit tail_empty = 1'b0;
+    int hdrs = 0;
+    int used = 0;
+    int src, dv, dc;
+    logic [  1:0] k;
+    logic [127:0] d;
+    if (stat_on && pk_flit_ready) stat_ready++;
+    if (!(pk_flit_valid && pk_flit_ready)) return;
+    check(pk_flit_data[127:0] == 128'd0, "slot 0 of a packed flit is not zero");
+    for (int s = 1; s < 16; s++) begin
+      k = pk_flit_kinds[2*(s-1)+:2];
+      d = pk_flit_data[128*s+:128];
+      if (k == SK_EMPTY) begin
+        check(d == 128'd0, $sformatf("empty slot %0d is not zero", s));
+        check(mon_msg == null, $sformatf("message broken by empty slot %0d", s));
+        tail_empty = 1'b1;
+        continue;
+      end
+      used++;
+      check(!tail_empty, $sformatf("slot %0d used after an empty slot", s));
+      if (mon_msg == null) begin
+        if (k != SK_HDR) begin
+          fail($sformatf("slot %0d of kind %0d outside a message", s, k));
+          continue;
+        end
+        hdrs++;
+        src = source_of(d);
+        if (exp_q[src].size() == 0) begin
+          fail($sformatf("unexpected message on VC %0d for source %0d", d[4:2], src));
+          continue;
+        end
+        mon_msg = exp_q[src].pop_front();
+        if (stat_on && cycle - mon_msg.born < stat_lat_min) stat_lat_min = cycle - mon_msg.born;
+        mon_pos = 0;
+        if (debit_vc_q.size() == 0) begin
+          fail("message sent without a debit");
+          mon_pool = 0;
+        end else begin
+          dv = debit_vc_q.pop_front();
+          dc = debit_cnt_q.pop_front();
+          mon_pool = debit_pool_q.pop_front();
+          check(dv == mon_msg.vc, $sformatf("debit VC %0d for a message of VC %0d", dv, mon_msg.vc
+                ));
+          check(dc == mon_msg.total, $sformatf(
+                "debit of %0d slots for a message of %0d", dc, mon_msg.total));
+        end
+        check(d[5] == 1'(mon_pool), $sformatf(
+              "header pool bit %0d, debited pool %0d", d[5], mon_pool));
+        d[5] = mon_msg.slot[0][5];
+      end
+      check(k == mon_msg.kind[mon_pos], $sformatf(
+            "source %0d slot %0d of message: kind %0d, expected %0d",
+            mon_msg.src,
+            mon_pos,
+            k,
+            mon_msg.kind[mon_pos]
+            ));
+      check(d == mon_msg.slot[mon_pos], $sformatf(
+            "source %0d slot %0d of message: data differs", mon_msg.src, mon_pos));
+      mon_pos++;
+      if (mon_pos == mon_msg.total) begin
+        ret_due_q.push_back(cycle + rnd_range(ret_min, ret_max));
+        ret_vc_q.push_back(mon_msg.vc);
+        ret_pool_q.push_back(mon_pool);
+        ret_cnt_q.push_back(mon_msg.total);
+        if (stat_on) stat_src_slots[mon_msg.src] += mon_msg.charge;
+        delivered_msgs++;
+        mon_msg = null;
+      end
+    end
+    if (used < 15) partial_flits++;
+    if (stat_on) begin
+      stat_flits++;
+      stat_slots += used;
+      if (hdrs == 3) stat_flits3++;
+    end
+  endtask
+
+  // Assertions the testbench makes on every cycle
+  bit lc_up_q = 1'b0;
+  task automatic check_rules();
+    if (pk_debit_valid != 2'b00) check(lc_up_q, "debit while the link was down");
+    lc_up_q = lc_up;
+  endtask
+
+  // Drive the commit side ready
+  task automatic drive_ready();
+    case (ready_mode)
+      0: pk_flit_ready <= rnd(100) < ready_pct;
+      // The link takes one flit every second cycle
+      1: pk_flit_ready <= (cycle % 2) == 0;
+      default: pk_flit_ready <= ((cycle % 2) == 0) && (rnd(100) < ready_pct);
+    endcase
+  endtask
+
+  // Random control changes
+  task automatic drive_controls();
+    if (lc_up_toggle && rnd(400) == 0) lc_up <= ~lc_up;
+    else if (!lc_up_toggle) lc_up <= 1'b1;
+    if (weight_toggle && rnd(300) == 0) begin
+      for (int v = 0; v < NVC; v++) vc_weight[8*v+:8] = 8'(rnd_range(1, 8));
+      for (int p = 0; p < 4; p++) port_weight[8*p+:8] = 8'(rnd_range(1, 8));
+    end
+    cfg_vc_weight   <= vc_weight;
+    cfg_port_weight <= port_weight;
+  endtask
+
+  bit running = 1'b0;
+  always @(posedge clk) begin
+    if (running) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog: cycle limit reached");
+        $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+        $fatal(1);
+      end
+      if (rst_n && !lc_flush) begin
+        check_rules();
+        track_credits();
+        monitor_flits();
+        drive_sources();
+      end else begin
+        src_valid <= '0;
+      end
+      drive_ready();
+      drive_controls();
+    end
+  end
+
+  // Clear the model after a flush or reset
+  task automatic clear_model();
+    for (int s = 0; s < NSRC; s++) begin
+      exp_q[s].delete();
+      drv_msg[s] = null;
+    end
+    debit_vc_q.delete();
+    debit_pool_q.delete();
+    debit_cnt_q.delete();
+    ret_due_q.delete();
+    ret_vc_q.delete();
+    ret_pool_q.delete();
+    ret_cnt_q.delete();
+    for (int v = 0; v < NVC; v++) begin
+      used_res[v] = 0;
+      used_sh[v]  = 0;
+    end
+    mon_msg = null;
+  endtask
+
+  task automatic set_pools(input int res, input int shared, input int cap);
+    for (int v = 0; v < NVC; v++) begin
+      res_size[v] = res;
+      cfg_vc_cap[13*v+:13] <= 13'(cap);
+    end
+    sh_size = shared;
+  endtask
+
+  task automatic set_traffic(input int shape, input bit [NSRC-1:0] on);
+    for (int s = 0; s < NSRC; s++) begin
+      mix[s] = shape;
+      gen_on[s] = on[s];
+    end
+  endtask
+
+  task automatic stats_reset();
+    stat_flits  = 0;
+    stat_flits3 = 0;
+    stat_slots  = 0;
+    stat_ready  = 0;
+    for (int s = 0; s < NSRC; s++) stat_src_slots[s] = 0;
+    stat_lat_min = 1 << 30;
+    peak_sh = 0;
+    peak_res0 = 0;
+    peak_cap0 = 0;
+  endtask
+
+  function automatic bit model_empty();
+    for (int s = 0; s < NSRC; s++) if (exp_q[s].size() != 0 || drv_msg[s] != null) return 1'b0;
+    return mon_msg == null && debit_vc_q.size() == 0 && !pk_flit_valid;
+  endfunction
+
+  // Stop the sources and wait until every accepted message has left
+  task automatic drain(input string name);
+    int waited = 0;
+    for (int s = 0; s < NSRC; s++) gen_on[s] = 1'b0;
+    lc_up_toggle = 1'b0;
+    while (!model_empty() && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(model_empty(), $sformatf("%s: messages left after %0d drain cycles", name, waited));
+    repeat (ret_max + 4) @(posedge clk);
+    for (int v = 0; v < NVC; v++) begin
+      check(used_res[v] == 0 && used_sh[v] == 0, $sformatf(
+            "%s: VC %0d credits not all returned", name, v));
+    end
+  endtask
+
+  task automatic run_phase(input string name, input int warm, input int measure);
+    int start_msgs = delivered_msgs;
+    $display("tb_tx_packer: phase %s started at cycle %0d", name, cycle);
+    repeat (warm) @(posedge clk);
+    stats_reset();
+    stat_on = 1'b1;
+    repeat (measure) @(posedge clk);
+    stat_on = 1'b0;
+    drain(name);
+    $display("tb_tx_packer: phase %s done, %0d messages delivered, %0d checks, %0d errors", name,
+             delivered_msgs - start_msgs, checks, errors);
+  endtask
+
+  function automatic real percent(input int num, input int den);
+    return (den == 0) ? 0.0 : 100.0 * real'(num) / real'(den);
+  endfunction
+
+  // Shares of four sources against weights 1:1:2:4
+  task automatic check_shares(input string name, input int s0, input int s1, input int s2,
+                              input int s3);
+    int srcs[4] = '{s0, s1, s2, s3};
+    int weights[4] = '{1, 1, 2, 4};
+    int total = 0;
+    real share, want;
+    for (int i = 0; i < 4; i++) total += stat_src_slots[srcs[i]];
+    for (int i = 0; i < 4; i++) begin
+      share = percent(stat_src_slots[srcs[i]], total);
+      want  = 100.0 * weights[i] / 8.0;
+      $display(
+          "tb_tx_packer: %s source %0d weight %0d: %0d slots, share %0.2f%% (weight share %0.2f%%)",
+          name, srcs[i], weights[i], stat_src_slots[srcs[i]], share, want);
+      check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
+            "%s: source %0d share %0.2f%% is not within 3%% of %0.2f%%", name, srcs[i], share, want
+            ));
+    end
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      check(src_ready == '0 && !pk_flit_valid && pk_debit_valid == 2'b00,
+            "a ready or valid output is set in reset");
+    end
+    @(posedge clk);
+    clear_model();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic do_flush();
+    lc_flush <= 1'b1;
+    @(posedge clk);
+    clear_model();
+    lc_flush <= 1'b0;
+    @(posedge clk);
+    check(!pk_flit_valid && pk_debit_valid == 2'b00, "flit or debit right after a flush");
+  endtask
+
+  int seed = 1;
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) rng = rng ^ (64'(seed) * 64'h2545F4914F6CDD1D);
+    if (rng == 0) rng = 1;
+    $display("tb_tx_packer: seed %0d", seed);
+    // Give the asynchronous reset an edge even where the simulator starts it low
+    rst_n = 1'b1;
+    for (int v = 0; v < NVC; v++) begin
+      res_size[v]  = 64;
+      cap_now[v]   = 7552;
+      cap_prev[v]  = 7552;
+      cap_prev2[v] = 7552;
+    end
+    running = 1'b1;
+    do_reset(5);
+    @(posedge clk);
+
+    // Random traffic of every opcode and size against small pools
+    set_pools(48, 120, 60);
+    ret_min = 1;
+    ret_max = 60;
+    valid_pct = 70;
+    ready_mode = 0;
+    ready_pct = 60;
+    lc_up_toggle = 1'b1;
+    weight_toggle = 1'b1;
+    set_traffic(MIX_RANDOM, {NSRC{1'b1}});
+    run_phase("random", 0, 12000);
+    weight_toggle = 1'b0;
+    vc_weight = {8{8'd1}};
+    port_weight = {4{8'd1}};
+
+    // Two VCs with 17-slot messages against a shared pool of 20 slots
+    set_pools(10, 20, 7552);
+    ret_min   = 5;
+    ret_max   = 40;
+    valid_pct = 100;
+    ready_pct = 100;
+    set_traffic(MIX_W17, NSRC'('h3));
+    run_phase("shared pool 20 slots", 0, 3000);
+    $display("tb_tx_packer: shared pool 20 slots: peak use %0d slots", peak_sh);
+
+    // Two ports on one VC near its reserved pool and its cap
+    if (!SWITCH_BUILD) begin
+      set_pools(34, 7552, 20);
+      set_traffic(MIX_W17, NSRC'('h11));
+      run_phase("reserved pool and cap", 0, 3000);
+      $display(
+          "tb_tx_packer: reserved pool and cap: VC 0 peak use %0d of 34 reserved, %0d of 20 cap",
+          peak_res0, peak_cap0);
+    end else begin
+      $display("tb_tx_packer: phase reserved pool and cap skipped: one source per VC");
+    end
+
+    // Lone messages on an idle link, for the full path from the last row to the flit
+    ready_pct = 100;
+    valid_pct = 2;
+    set_traffic(MIX_W64, NSRC'('h1));
+    run_phase("lone messages", 0, 3000);
+    $display("tb_tx_packer: lone 64 B write: %0d cycles from its last row to the flit taken",
+             stat_lat_min);
+    valid_pct = 100;
+
+    // Every source streams 64 B writes at link rate
+    set_pools(64, 7552, 7552);
+    ret_min = 100;
+    ret_max = 200;
+    ready_mode = 1;
+    set_traffic(MIX_W64, {NSRC{1'b1}});
+    run_phase("streamed 64 B writes", 500, 6000);
+    $display("tb_tx_packer: 64 B writes: %0d of %0d flits carry three messages (%0.2f%%)",
+             stat_flits3, stat_flits, percent(stat_flits3, stat_flits));
+    $display("tb_tx_packer: 64 B writes: %0d flits in %0d link slots (%0.2f%%)", stat_flits,
+             stat_ready, percent(stat_flits, stat_ready));
+    check(percent(stat_flits3, stat_flits) >= 95.0,
+          "64 B writes pack three per flit in under 95% of flits");
+
+    // One source alone with two full rows per message
+    set_traffic(MIX_W16, NSRC'('h1));
+    run_phase("one source", 500, 4000);
+    $display("tb_tx_packer: one source: %0d payload slots in %0d link slots (%0.2f%%)", stat_slots,
+             15 * stat_ready, percent(stat_slots, 15 * stat_ready));
+    check(percent(stat_slots, 15 * stat_ready) >= 95.0, "one source streams under 95% of the link");
+
+    // Random 64 to 256 B messages at link rate
+    set_traffic(MIX_W64_256, {NSRC{1'b1}});
+    run_phase("random 64-256 B", 500, 6000);
+    $display("tb_tx_packer: 64-256 B: %0d of %0d payload slots used (%0.2f%%)", stat_slots,
+             15 * stat_flits, percent(stat_slots, 15 * stat_flits));
+    $display("tb_tx_packer: 64-256 B: %0d payload slots in %0d link slots (%0.2f%%)", stat_slots,
+             15 * stat_ready, percent(stat_slots, 15 * stat_ready));
+    check(percent(stat_slots, 15 * stat_flits) >= 90.0,
+          "64-256 B messages use under 90% of payload slots");
+    check(percent(stat_slots, 15 * stat_ready) >= 90.0,
+          "64-256 B messages use under 90% of the link");
+
+    // Port weights 1:1:2:4 on one VC
+    if (!SWITCH_BUILD) begin
+      port_weight = {8'd4, 8'd2, 8'd1, 8'd1};
+      set_traffic(MIX_W64_256, NSRC'('h1111));
+      run_phase("port weights", 500, 20000);
+      check_shares("port weights", 0, 4, 8, 12);
+      port_weight = {4{8'd1}};
+    end else begin
+      $display("tb_tx_packer: phase port weights skipped: one source per VC");
+    end
+
+    // Class weights 1:1:2:4 on the request VCs
+    vc_weight = {8'd1, 8'd1, 8'd1, 8'd1, 8'd4, 8'd2, 8'd1, 8'd1};
+    set_traffic(MIX_W64_256, NSRC'('hF));
+    run_phase("class weights", 500, 20000);
+    check_shares("class weights", 0, 1, 2, 3);
+    vc_weight = {8{8'd1}};
+
+    // Flush and reset in mid-traffic
+    set_pools(48, 200, 100);
+    ret_min = 1;
+    ret_max = 30;
+    ready_mode = 0;
+    ready_pct = 70;
+    valid_pct = 80;
+    for (int i = 0; i < 4; i++) begin
+      set_traffic(MIX_RANDOM, {NSRC{1'b1}});
+      repeat (rnd_range(50, 400)) @(posedge clk);
+      if (i % 2 == 0) do_flush();
+      else do_reset(rnd_range(1, 4));
+      run_phase($sformatf("after %s %0d", (i % 2 == 0) ? "flush" : "reset", i), 0, 1500);
+    end
+
+    $display("tb_tx_packer: %0d messages accepted, %0d delivered, %0d debits, %0d partial flits",
+             accepted_msgs, delivered_msgs, debits_seen, partial_flits);
+    $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+    if (errors > 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,562 @@
+// Transmit credit check and arbiter
+
+module tbl_tx_arb #(
+    parameter integer NSRC = 20,
+    parameter [NSRC*3-1:0] SRC_VC = {NSRC{3'd0}},
+    parameter [NSRC*2-1:0] SRC_PORT = {NSRC{2'd0}},
+    parameter integer SRC_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_up,
+    input wire lc_flush,
+    input wire grant_room,
+
+    // Oldest two messages of each source
+    input  wire [  NSRC-1:0] desc_head_valid,
+    input  wire [NSRC*5-1:0] desc_head_slots,
+    input  wire [NSRC*5-1:0] desc_head_charge,
+    input  wire [NSRC*2-1:0] desc_head_rows,
+    input  wire [NSRC*4-1:0] desc_head_last,
+    input  wire [  NSRC-1:0] desc_next_valid,
+    input  wire [NSRC*5-1:0] desc_next_slots,
+    output wire [  NSRC-1:0] desc_pop,
+
+    // Weights, caps and the tracker view
+    input wire [ 63:0] cfg_vc_weight,
+    input wire [ 31:0] cfg_port_weight,
+    input wire [103:0] cfg_vc_cap,
+    input wire [103:0] trk_res_avail,
+    input wire [103:0] trk_sh_used,
+    input wire [ 12:0] trk_sh_avail,
+
+    // Grants, registered
+    output reg [1:0] gnt_valid_q,
+    output reg [2*SRC_W-1:0] gnt_src_q,
+    output reg [5:0] gnt_vc_q,
+    output reg [1:0] gnt_pool_q,
+    output reg [9:0] gnt_slots_q,
+    output reg [3:0] gnt_rows_q,
+    output reg [7:0] gnt_last_q
+);
+
+  // The shared definitions hold many constants this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NVC = TBL_NUM_VC;
+  localparam integer AV_W = 15;
+  localparam integer DEF_W = 14;
+  localparam signed [DEF_W-1:0] DEF_FLOOR = -14'sd256;
+  localparam signed [AV_W-1:0] LEVEL_STEP = TBL_MSG_MAX_SLOTS[AV_W-1:0];
+  localparam signed [AV_W-1:0] LEVEL_STEP2 = 2 * LEVEL_STEP;
+  localparam signed [AV_W-1:0] LEVEL_STEP3 = 3 * LEVEL_STEP;
+
+  // Lowest set bit, log-depth
+  function automatic [NSRC-1:0] first_one;
+    input [NSRC-1:0] vec;
+    reg [NSRC-1:0] below;
+    integer d;
+    begin
+      below = vec;
+      for (d = 1; d < NSRC; d = d * 2) below = below | (below << d);
+      first_one = vec & ~(below << 1);
+    end
+  endfunction
+
+  function automatic [SRC_W-1:0] encode_src;
+    input [NSRC-1:0] onehot;
+    integer i;
+    begin
+      encode_src = {SRC_W{1'b0}};
+      for (i = 0; i < NSRC; i = i + 1) if (onehot[i]) encode_src = encode_src | i[SRC_W-1:0];
+    end
+  endfunction
+
+  // Bit k of the coverage levels is set when the pool still covers the message
+  // after k more grants of the largest size. The margins (credit less k such grants) are
+  // formed per pool ahead of the message size, which then only meets a compare.
+  function automatic [3:0] cover_levels;
+    input [4*AV_W-1:0] margins;
+    input [4:0] slots;
+    input valid;
+    integer lvl;
+    reg [AV_W-1:0] margin;
+    begin
+      for (lvl = 0; lvl < 4; lvl = lvl + 1) begin
+        margin = margins[AV_W*lvl+:AV_W];
+        cover_levels[lvl] = valid & ~margin[AV_W-1] &
+            ((|margin[AV_W-2:5]) | (margin[4:0] >= slots));
+      end
+    end
+  endfunction
+
+  function automatic [4*AV_W-1:0] margins_of;
+    input signed [AV_W-1:0] avail;
+    reg signed [AV_W-1:0] less1, less2, less3;
+    begin
+      less1 = avail - LEVEL_STEP;
+      less2 = avail - LEVEL_STEP2;
+      less3 = avail - LEVEL_STEP3;
+      margins_of = {less3, less2, less1, avail};
+    end
+  endfunction
+
+  function automatic level_at;
+    input [3:0] levels;
+    input [1:0] index;
+    begin
+      level_at = levels[index];
+    end
+  endfunction
+
+  // Order the candidates by tier. Both levels positive come first, then a port
+  // replenish within a positive class, then a class replenish, then both. Within a
+  // replenish, sources that one quantum brings above zero go first.
+  function automatic [8*NSRC-1:0] tier_sets;
+    input [NSRC-1:0] ok;
+    input [NSRC-1:0] vc_pos;
+    input [NSRC-1:0] vc_rpos;
+    input [NSRC-1:0] port_pos;
+    input [NSRC-1:0] port_rpos;
+    begin
+      tier_sets = {
+        ok,
+        ok & port_pos,
+        ok & vc_rpos,
+        ok & vc_rpos & port_rpos,
+        ok & vc_rpos & port_pos,
+        ok & vc_pos,
+        ok & vc_pos & port_rpos,
+        ok & vc_pos & port_pos
+      };
+    end
+  endfunction
+
+  function automatic vc_repl_tier;
+    input [2:0] tier;
+    begin
+      vc_repl_tier = tier >= 3'd3;
+    end
+  endfunction
+
+  function automatic port_repl_tier;
+    input [2:0] tier;
+    begin
+      port_repl_tier = tier == 3'd1 || tier == 3'd2 || tier == 3'd4 || tier == 3'd5 || tier == 3'd7;
+    end
+  endfunction
+
+  // Source membership per VC
+  function automatic [NSRC-1:0] vc_members;
+    input [2:0] vc;
+    integer i;
+    begin
+      for (i = 0; i < NSRC; i = i + 1) vc_members[i] = SRC_VC[3*i+:3] == vc;
+    end
+  endfunction
+
+  wire [NSRC-1:0] in_vc[0:NVC-1];
+  genvar gm;
+  generate
+    for (gm = 0; gm < NVC; gm = gm + 1) begin : g_members
+      assign in_vc[gm] = vc_members(gm);
+    end
+  endgenerate
+
+  reg [9:0] gnt_charge_q;
+
+  // Credits in flight per pool and cap
+  reg signed [AV_W-1:0] avail_res[0:NVC-1];
+  reg signed [AV_W-1:0] avail_cap[0:NVC-1];
+  reg signed [AV_W-1:0] avail_sh;
+  reg [5:0] flight_res;
+  reg [5:0] flight_cap;
+  reg [5:0] flight_sh;
+  integer av, ag;
+  always @(*) begin
+    flight_sh = 6'd0;
+    for (ag = 0; ag < 2; ag = ag + 1)
+    if (gnt_valid_q[ag] && gnt_pool_q[ag]) flight_sh = flight_sh + {1'b0, gnt_slots_q[5*ag+:5]};
+    avail_sh = $signed({2'b00, trk_sh_avail}) - $signed({9'd0, flight_sh});
+    for (av = 0; av < NVC; av = av + 1) begin
+      flight_res = 6'd0;
+      flight_cap = 6'd0;
+      for (ag = 0; ag < 2; ag = ag + 1) begin
+        if (gnt_valid_q[ag] && gnt_vc_q[3*ag+:3] == av[2:0]) begin
+          if (gnt_pool_q[ag]) flight_cap = flight_cap + {1'b0, gnt_slots_q[5*ag+:5]};
+          else flight_res = flight_res + {1'b0, gnt_slots_q[5*ag+:5]};
+        end
+      end
+      avail_res[av] = $signed({2'b00, trk_res_avail[13*av+:13]}) - $signed({9'd0, flight_res});
+      avail_cap[av] = $signed({2'b00, cfg_vc_cap[13*av+:13]}) -
+          $signed({2'b00, trk_sh_used[13*av+:13]}) - $signed({9'd0, flight_cap});
+    end
+  end
+
+  // Margins per pool and cap
+  reg [4*AV_W-1:0] margin_res[0:NVC-1];
+  reg [4*AV_W-1:0] margin_cap[0:NVC-1];
+  reg [4*AV_W-1:0] margin_sh;
+  integer mg;
+  always @(*) begin
+    margin_sh = margins_of(avail_sh);
+    for (mg = 0; mg < NVC; mg = mg + 1) begin
+      margin_res[mg] = margins_of(avail_res[mg]);
+      margin_cap[mg] = margins_of(avail_cap[mg]);
+    end
+  end
+
+  // Eligibility levels of the oldest two messages, one cycle ahead of the pick
+  reg [4*NSRC-1:0] head_res_q, head_sh_q, head_cap_q;
+  reg [4*NSRC-1:0] next_res_q, next_sh_q, next_cap_q;
+  integer es;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_res_q <= {4 * NSRC{1'b0}};
+      head_sh_q  <= {4 * NSRC{1'b0}};
+      head_cap_q <= {4 * NSRC{1'b0}};
+      next_res_q <= {4 * NSRC{1'b0}};
+      next_sh_q  <= {4 * NSRC{1'b0}};
+      next_cap_q <= {4 * NSRC{1'b0}};
+    end else if (lc_flush) begin
+      head_res_q <= {4 * NSRC{1'b0}};
+      head_sh_q  <= {4 * NSRC{1'b0}};
+      head_cap_q <= {4 * NSRC{1'b0}};
+      next_res_q <= {4 * NSRC{1'b0}};
+      next_sh_q  <= {4 * NSRC{1'b0}};
+      next_cap_q <= {4 * NSRC{1'b0}};
+    end else begin
+      for (es = 0; es < NSRC; es = es + 1) begin
+        head_res_q[4*es+:4] <= cover_levels(
+            margin_res[SRC_VC[3*es+:3]], desc_head_slots[5*es+:5], desc_head_valid[es]
+        );
+        head_sh_q[4*es+:4] <= cover_levels(
+            margin_sh, desc_head_slots[5*es+:5], desc_head_valid[es]
+        );
+        head_cap_q[4*es+:4] <= cover_levels(
+            margin_cap[SRC_VC[3*es+:3]], desc_head_slots[5*es+:5], desc_head_valid[es]
+        );
+        next_res_q[4*es+:4] <= cover_levels(
+            margin_res[SRC_VC[3*es+:3]], desc_next_slots[5*es+:5], desc_next_valid[es]
+        );
+        next_sh_q[4*es+:4] <= cover_levels(
+            margin_sh, desc_next_slots[5*es+:5], desc_next_valid[es]
+        );
+        next_cap_q[4*es+:4] <= cover_levels(
+            margin_cap[SRC_VC[3*es+:3]], desc_next_slots[5*es+:5], desc_next_valid[es]
+        );
+      end
+    end
+  end
+
+  // Grants in flight per pool and cap, counted when the grants are registered
+  reg [1:0] n_res[0:NVC-1];
+  reg [1:0] n_cap[0:NVC-1];
+  reg [1:0] n_sh;
+
+  // Levels of the message each source offers now
+  reg [NSRC-1:0] pick1_q, pick2_q;
+  wire [NSRC-1:0] popped_q = pick1_q | pick2_q;
+  reg [4*NSRC-1:0] lvl_res, lvl_sh, lvl_cap;
+  integer ls;
+  always @(*) begin
+    for (ls = 0; ls < NSRC; ls = ls + 1) begin
+      lvl_res[4*ls+:4] = popped_q[ls] ? next_res_q[4*ls+:4] : head_res_q[4*ls+:4];
+      lvl_sh[4*ls+:4]  = popped_q[ls] ? next_sh_q[4*ls+:4] : head_sh_q[4*ls+:4];
+      lvl_cap[4*ls+:4] = popped_q[ls] ? next_cap_q[4*ls+:4] : head_cap_q[4*ls+:4];
+    end
+  end
+
+  // Keep two sign bits per deficit, positive now and positive after one more
+  // quantum. While a replenish is being applied its result is not yet in the
+  // registers, so the second bit stands in for the first.
+  reg [NVC-1:0] vc_pos_q, vc_rpos_q;
+  reg [NSRC-1:0] port_pos_q, port_rpos_q;
+  reg gnt_repl_vc_q;
+  reg [NVC-1:0] gnt_repl_port_q;
+  reg [NSRC-1:0] vpos, vrpos, ppos, prpos;
+  integer ps;
+  always @(*) begin
+    for (ps = 0; ps < NSRC; ps = ps + 1) begin
+      vpos[ps]  = vc_pos_q[SRC_VC[3*ps+:3]] | (gnt_repl_vc_q & vc_rpos_q[SRC_VC[3*ps+:3]]);
+      vrpos[ps] = vc_rpos_q[SRC_VC[3*ps+:3]];
+      ppos[ps]  = port_pos_q[ps] | (gnt_repl_port_q[SRC_VC[3*ps+:3]] & port_rpos_q[ps]);
+      prpos[ps] = port_rpos_q[ps];
+    end
+  end
+
+  // Credit for the first pick, and for a second pick that must leave room for
+  // the first at its largest size on every pool and cap, so the two picks are
+  // made side by side rather than one after the other
+  reg [NSRC-1:0] ok1, res1, ok2, res2;
+  reg [1:0] n2_res, n2_cap;
+  wire [1:0] n2_sh = n_sh + 2'd1;
+  integer o1;
+  always @(*) begin
+    for (o1 = 0; o1 < NSRC; o1 = o1 + 1) begin
+      res1[o1] = level_at(lvl_res[4*o1+:4], n_res[SRC_VC[3*o1+:3]]);
+      ok1[o1] = res1[o1] |
+          (level_at(lvl_sh[4*o1+:4], n_sh) & level_at(lvl_cap[4*o1+:4], n_cap[SRC_VC[3*o1+:3]]));
+      n2_res = n_res[SRC_VC[3*o1+:3]] + 2'd1;
+      n2_cap = n_cap[SRC_VC[3*o1+:3]] + 2'd1;
+      res2[o1] = level_at(lvl_res[4*o1+:4], n2_res);
+      ok2[o1] = res2[o1] | (level_at(lvl_sh[4*o1+:4], n2_sh) & level_at(lvl_cap[4*o1+:4], n2_cap));
+    end
+  end
+
+  // Pick from the first tier that has a candidate. The second grant must come
+  // from the same tier, or a source without deficit would ride along whenever a
+  // single source is left with one, and its debt would grow without bound.
+  wire [8*NSRC-1:0] tiers1 = tier_sets(ok1, vpos, vrpos, ppos, prpos);
+  wire [8*NSRC-1:0] tiers2 = tier_sets(ok2, vpos, vrpos, ppos, prpos);
+  reg [8*NSRC-1:0] first1, first2;
+  integer tk;
+  always @(*) begin
+    for (tk = 0; tk < 8; tk = tk + 1) begin
+      first1[NSRC*tk+:NSRC] = first_one(tiers1[NSRC*tk+:NSRC]);
+      first2[NSRC*tk+:NSRC] = first_one(tiers2[NSRC*tk+:NSRC] & ~first1[NSRC*tk+:NSRC]);
+    end
+  end
+
+  reg [2:0] tier1;
+  reg [NSRC-1:0] pick1, pick2;
+  integer ts;
+  always @(*) begin
+    tier1 = 3'd7;
+    for (ts = 6; ts >= 0; ts = ts - 1) if (|tiers1[NSRC*ts+:NSRC]) tier1 = ts[2:0];
+    pick1 = {NSRC{1'b0}};
+    pick2 = {NSRC{1'b0}};
+    for (ts = 0; ts < 8; ts = ts + 1) begin
+      if (tier1 == ts[2:0]) begin
+        pick1 = first1[NSRC*ts+:NSRC];
+        pick2 = first2[NSRC*ts+:NSRC];
+      end
+    end
+  end
+
+  reg [NVC-1:0] f_vc1, f_vc2;
+  integer fv;
+  always @(*) begin
+    for (fv = 0; fv < NVC; fv = fv + 1) begin
+      f_vc1[fv] = |(pick1 & in_vc[fv]);
+      f_vc2[fv] = |(pick2 & in_vc[fv]);
+    end
+  end
+
+  // Grant only while the link is up and the aligner has room
+  wire enable = lc_up & grant_room & ~lc_flush;
+  wire grant1 = enable & |pick1;
+  wire grant2 = enable & |pick2;
+
+  assign desc_pop = (grant1 ? pick1 : {NSRC{1'b0}}) | (grant2 ? pick2 : {NSRC{1'b0}});
+
+  // Count the new grants per pool and cap for the next pick
+  wire pool1 = ~|(pick1 & res1);
+  wire pool2 = ~|(pick2 & res2);
+  reg [1:0] n_res_d[0:NVC-1];
+  reg [1:0] n_cap_d[0:NVC-1];
+  wire [1:0] n_sh_d = {1'b0, grant1 & pool1} + {1'b0, grant2 & pool2};
+  integer nv;
+  always @(*) begin
+    for (nv = 0; nv < NVC; nv = nv + 1) begin
+      n_res_d[nv] = {1'b0, grant1 & f_vc1[nv] & ~pool1} + {1'b0, grant2 & f_vc2[nv] & ~pool2};
+      n_cap_d[nv] = {1'b0, grant1 & f_vc1[nv] & pool1} + {1'b0, grant2 & f_vc2[nv] & pool2};
+    end
+  end
+
+  // Replenish a level when a pick had to reach below its positive tiers; skip
+  // the cycle after a replenish because the positive bits lag by one cycle
+  wire repl_vc_d = ~gnt_repl_vc_q & grant1 & vc_repl_tier(tier1);
+  wire repl_port = port_repl_tier(tier1);
+  wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
+      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
+
+  // Gather the picked messages
+  reg [4:0] slots1, slots2, charge1, charge2;
+  reg [1:0] rows1, rows2;
+  reg [3:0] last1, last2;
+  integer gs;
+  always @(*) begin
+    slots1  = 5'd0;
+    slots2  = 5'd0;
+    charge1 = 5'd0;
+    charge2 = 5'd0;
+    rows1   = 2'd0;
+    rows2   = 2'd0;
+    last1   = 4'd0;
+    last2   = 4'd0;
+    for (gs = 0; gs < NSRC; gs = gs + 1) begin
+      if (pick1[gs]) begin
+        slots1  = slots1 | desc_head_slots[5*gs+:5];
+        charge1 = charge1 | desc_head_charge[5*gs+:5];
+        rows1   = rows1 | desc_head_rows[2*gs+:2];
+        last1   = last1 | desc_head_last[4*gs+:4];
+      end
+      if (pick2[gs]) begin
+        slots2  = slots2 | desc_head_slots[5*gs+:5];
+        charge2 = charge2 | desc_head_charge[5*gs+:5];
+        rows2   = rows2 | desc_head_rows[2*gs+:2];
+        last2   = last2 | desc_head_last[4*gs+:4];
+      end
+    end
+  end
+
+  reg [2:0] vc1, vc2;
+  integer ev;
+  always @(*) begin
+    vc1 = 3'd0;
+    vc2 = 3'd0;
+    for (ev = 0; ev < NVC; ev = ev + 1) begin
+      if (f_vc1[ev]) vc1 = vc1 | ev[2:0];
+      if (f_vc2[ev]) vc2 = vc2 | ev[2:0];
+    end
+  end
+
+  // Register the grants
+  integer rn;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_valid_q <= 2'b00;
+      gnt_src_q <= {2 * SRC_W{1'b0}};
+      gnt_vc_q <= 6'd0;
+      gnt_pool_q <= 2'b00;
+      gnt_slots_q <= 10'd0;
+      gnt_charge_q <= 10'd0;
+      gnt_rows_q <= 4'd0;
+      gnt_last_q <= 8'd0;
+      gnt_repl_vc_q <= 1'b0;
+      gnt_repl_port_q <= {NVC{1'b0}};
+      pick1_q <= {NSRC{1'b0}};
+      pick2_q <= {NSRC{1'b0}};
+      n_sh <= 2'd0;
+      for (rn = 0; rn < NVC; rn = rn + 1) begin
+        n_res[rn] <= 2'd0;
+        n_cap[rn] <= 2'd0;
+      end
+    end else begin
+      gnt_valid_q <= {grant2, grant1};
+      gnt_src_q <= {encode_src(pick2), encode_src(pick1)};
+      gnt_vc_q <= {vc2, vc1};
+      gnt_pool_q <= {pool2, pool1};
+      gnt_slots_q <= {slots2, slots1};
+      gnt_charge_q <= {charge2, charge1};
+      gnt_rows_q <= {rows2, rows1};
+      gnt_last_q <= {last2, last1};
+      gnt_repl_vc_q <= repl_vc_d;
+      gnt_repl_port_q <= repl_port_d;
+      pick1_q <= grant1 ? pick1 : {NSRC{1'b0}};
+      pick2_q <= grant2 ? pick2 : {NSRC{1'b0}};
+      n_sh <= n_sh_d;
+      for (rn = 0; rn < NVC; rn = rn + 1) begin
+        n_res[rn] <= n_res_d[rn];
+        n_cap[rn] <= n_cap_d[rn];
+      end
+    end
+  end
+
+  // Quanta in slots
+  reg signed [DEF_W-1:0] vc_quantum  [ 0:NVC-1];
+  reg signed [DEF_W-1:0] port_quantum[0:NSRC-1];
+  integer qv, qs;
+  always @(*) begin
+    for (qv = 0; qv < NVC; qv = qv + 1)
+    vc_quantum[qv] = $signed({2'b00, cfg_vc_weight[8*qv+:8], 4'd0});
+    for (qs = 0; qs < NSRC; qs = qs + 1)
+    port_quantum[qs] = $signed({2'b00, cfg_port_weight[8*SRC_PORT[2*qs+:2]+:8], 4'd0});
+  end
+
+  // Next deficit of one level, formed with the refill and the look-ahead sum in
+  // parallel. Both levels clamp at a floor because a level that runs alone with
+  // messages longer than its quantum would otherwise build up a debt without bound
+  // and then be starved once other traffic returns.
+  function automatic [DEF_W+1:0] deficit_next;
+    input signed [DEF_W-1:0] deficit;
+    input [5:0] charge;
+    input signed [DEF_W-1:0] quantum;
+    input refill;
+    reg signed [DEF_W-1:0] base, plus1, plus2, next;
+    reg next_rpos;
+    begin
+      base = deficit - $signed({{(DEF_W - 6) {1'b0}}, charge});
+      plus1 = base + quantum;
+      plus2 = plus1 + quantum;
+      next = (refill && deficit <= 0) ? plus1 : base;
+      next_rpos = (refill && deficit <= 0) ? (plus2 > 0) : (plus1 > 0);
+      if (next < DEF_FLOOR) begin
+        next = DEF_FLOOR;
+        next_rpos = quantum > -DEF_FLOOR;
+      end
+      deficit_next = {next > 0, next_rpos, next};
+    end
+  endfunction
+
+  // Class deficits
+  reg signed [DEF_W-1:0] vc_def_q[0:NVC-1];
+  reg [DEF_W+1:0] vc_next[0:NVC-1];
+  reg [5:0] vc_charge;
+  integer dv, dg;
+  always @(*) begin
+    for (dv = 0; dv < NVC; dv = dv + 1) begin
+      vc_charge = 6'd0;
+      for (dg = 0; dg < 2; dg = dg + 1)
+      if (gnt_valid_q[dg] && gnt_vc_q[3*dg+:3] == dv[2:0])
+        vc_charge = vc_charge + {1'b0, gnt_charge_q[5*dg+:5]};
+      vc_next[dv] = deficit_next(vc_def_q[dv], vc_charge, vc_quantum[dv], gnt_repl_vc_q);
+    end
+  end
+
+  integer rv;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rv = 0; rv < NVC; rv = rv + 1) vc_def_q[rv] <= {DEF_W{1'b0}};
+      vc_pos_q  <= {NVC{1'b0}};
+      vc_rpos_q <= {NVC{1'b0}};
+    end else if (lc_flush) begin
+      for (rv = 0; rv < NVC; rv = rv + 1) vc_def_q[rv] <= {DEF_W{1'b0}};
+      vc_pos_q  <= {NVC{1'b0}};
+      vc_rpos_q <= {NVC{1'b0}};
+    end else begin
+      for (rv = 0; rv < NVC; rv = rv + 1) begin
+        vc_def_q[rv]  <= vc_next[rv][DEF_W-1:0];
+        vc_rpos_q[rv] <= vc_next[rv][DEF_W];
+        vc_pos_q[rv]  <= vc_next[rv][DEF_W+1];
+      end
+    end
+  end
+
+  // Port deficits, one per source
+  reg signed [DEF_W-1:0] port_def_q[0:NSRC-1];
+  reg [DEF_W+1:0] port_next[0:NSRC-1];
+  reg [5:0] port_charge;
+  integer ds;
+  always @(*) begin
+    for (ds = 0; ds < NSRC; ds = ds + 1) begin
+      port_charge = pick1_q[ds] ? {1'b0, gnt_charge_q[4:0]} :
+          (pick2_q[ds] ? {1'b0, gnt_charge_q[9:5]} : 6'd0);
+      port_next[ds] = deficit_next(port_def_q[ds], port_charge, port_quantum[ds],
+                                   gnt_repl_port_q[SRC_VC[3*ds+:3]]);
+    end
+  end
+
+  integer rs;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rs = 0; rs < NSRC; rs = rs + 1) port_def_q[rs] <= {DEF_W{1'b0}};
+      port_pos_q  <= {NSRC{1'b0}};
+      port_rpos_q <= {NSRC{1'b0}};
+    end else if (lc_flush) begin
+      for (rs = 0; rs < NSRC; rs = rs + 1) port_def_q[rs] <= {DEF_W{1'b0}};
+      port_pos_q  <= {NSRC{1'b0}};
+      port_rpos_q <= {NSRC{1'b0}};
+    end else begin
+      for (rs = 0; rs < NSRC; rs = rs + 1) begin
+        port_def_q[rs]  <= port_next[rs][DEF_W-1:0];
+        port_rpos_q[rs] <= port_next[rs][DEF_W];
+        port_pos_q[rs]  <= port_next[rs][DEF_W+1];
+      end
+    end
+  end
+
+endmodule
