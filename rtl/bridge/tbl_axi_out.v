@@ -59,26 +59,139 @@ module tbl_axi_out (
     output wire [4:0] cn_free_cnt
 );
 
-  assign s_axi_awready = {4{1'b0}};
-  assign s_axi_wready = {4{1'b0}};
-  assign s_axi_bvalid = {4{1'b0}};
-  assign s_axi_bid = {24{1'b0}};
-  assign s_axi_bresp = {8{1'b0}};
-  assign s_axi_arready = {4{1'b0}};
-  assign s_axi_rvalid = {4{1'b0}};
-  assign s_axi_rid = {24{1'b0}};
-  assign s_axi_rdata = {2048{1'b0}};
-  assign s_axi_rresp = {8{1'b0}};
-  assign s_axi_rlast = {4{1'b0}};
-  assign ob_src_valid = {16{1'b0}};
-  assign ob_src_row = {16384{1'b0}};
-  assign ob_src_nslots = {64{1'b0}};
-  assign ob_src_eom = {16{1'b0}};
-  assign cn_req_valid = 1'b0;
-  assign cn_req_vc = {3{1'b0}};
-  assign cn_free_valid = 1'b0;
-  assign cn_free_vc = {3{1'b0}};
-  assign cn_free_pool = 1'b0;
-  assign cn_free_cnt = {5{1'b0}};
+  wire [3:0] port_src_valid[0:3];
+  wire [3:0] port_src_ready[0:3];
+  wire [1023:0] port_src_row[0:3];
+  wire [3:0] port_src_nslots[0:3];
+  wire port_src_eom[0:3];
+
+  wire [1:0] sg_wr_valid;
+  wire [3:0] sg_wr_port;
+  wire [15:0] sg_wr_tag;
+  wire [7:0] sg_wr_mask;
+  wire [4095:0] sg_wr_data;
+  wire [1:0] sg_rd_done;
+  wire [1:0] sg_wr_done;
+  wire [3:0] sg_done_port;
+  wire [19:0] sg_done_tag;
+  wire [3:0] sg_done_resp;
+
+  // Response consumer for VCs 4..7
+  tbl_axi_out_rsp u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .rb_vc_avail  (rb_vc_avail),
+      .cn_req_valid (cn_req_valid),
+      .cn_req_vc    (cn_req_vc),
+      .cn_req_ready (cn_req_ready),
+      .rb_rsp_valid (rb_rsp_valid),
+      .rb_rsp_vc    (rb_rsp_vc),
+      .rb_rsp_row   (rb_rsp_row),
+      .rb_rsp_first (rb_rsp_first),
+      .rb_rsp_count (rb_rsp_count),
+      .cn_free_valid(cn_free_valid),
+      .cn_free_vc   (cn_free_vc),
+      .cn_free_pool (cn_free_pool),
+      .cn_free_cnt  (cn_free_cnt),
+      .sg_wr_valid  (sg_wr_valid),
+      .sg_wr_port   (sg_wr_port),
+      .sg_wr_tag    (sg_wr_tag),
+      .sg_wr_mask   (sg_wr_mask),
+      .sg_wr_data   (sg_wr_data),
+      .sg_rd_done   (sg_rd_done),
+      .sg_wr_done   (sg_wr_done),
+      .sg_done_port (sg_done_port),
+      .sg_done_tag  (sg_done_tag),
+      .sg_done_resp (sg_done_resp)
+  );
+
+  // AXI ports; port p feeds sources 4p..4p+3
+  genvar p;
+  genvar q;
+  generate
+    for (p = 0; p < 4; p = p + 1) begin : g_port
+      wire [3:0] port_rw_valid;
+      wire [31:0] port_rw_tag;
+      wire [2047:0] port_rw_data;
+      wire [1:0] seg_here;
+
+      // Each bank of the port takes the segment that writes it; the consumer never sends both
+      for (q = 0; q < 4; q = q + 1) begin : g_bank
+        wire from_a = sg_wr_valid[0] && (sg_wr_port[1:0] == p) && sg_wr_mask[q];
+        wire from_b = sg_wr_valid[1] && (sg_wr_port[3:2] == p) && sg_wr_mask[4+q];
+        assign port_rw_valid[q] = from_a || from_b;
+        assign port_rw_tag[8*q+:8] = from_a ? sg_wr_tag[7:0] : sg_wr_tag[15:8];
+        assign port_rw_data[512*q+:512] = from_a ? sg_wr_data[512*q+:512] : sg_wr_data[2048+512*q+:512];
+      end
+      assign seg_here = {sg_done_port[3:2] == p, sg_done_port[1:0] == p};
+      tbl_axi_out_port #(
+          .PORT(p[1:0])
+      ) u_port (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .lc_up        (lc_up),
+          .lc_flush     (lc_flush),
+          .cfg_die_id   (cfg_die_id),
+          .s_axi_awvalid(s_axi_awvalid[p]),
+          .s_axi_awready(s_axi_awready[p]),
+          .s_axi_awid   (s_axi_awid[6*p+:6]),
+          .s_axi_awaddr (s_axi_awaddr[48*p+:48]),
+          .s_axi_awlen  (s_axi_awlen[8*p+:8]),
+          .s_axi_awsize (s_axi_awsize[3*p+:3]),
+          .s_axi_awburst(s_axi_awburst[2*p+:2]),
+          .s_axi_awqos  (s_axi_awqos[4*p+:4]),
+          .s_axi_awuser (s_axi_awuser[8*p+:8]),
+          .s_axi_wvalid (s_axi_wvalid[p]),
+          .s_axi_wready (s_axi_wready[p]),
+          .s_axi_wdata  (s_axi_wdata[512*p+:512]),
+          .s_axi_wstrb  (s_axi_wstrb[64*p+:64]),
+          .s_axi_wlast  (s_axi_wlast[p]),
+          .s_axi_bvalid (s_axi_bvalid[p]),
+          .s_axi_bready (s_axi_bready[p]),
+          .s_axi_bid    (s_axi_bid[6*p+:6]),
+          .s_axi_bresp  (s_axi_bresp[2*p+:2]),
+          .s_axi_arvalid(s_axi_arvalid[p]),
+          .s_axi_arready(s_axi_arready[p]),
+          .s_axi_arid   (s_axi_arid[6*p+:6]),
+          .s_axi_araddr (s_axi_araddr[48*p+:48]),
+          .s_axi_arlen  (s_axi_arlen[8*p+:8]),
+          .s_axi_arsize (s_axi_arsize[3*p+:3]),
+          .s_axi_arburst(s_axi_arburst[2*p+:2]),
+          .s_axi_arqos  (s_axi_arqos[4*p+:4]),
+          .s_axi_aruser (s_axi_aruser[8*p+:8]),
+          .s_axi_rvalid (s_axi_rvalid[p]),
+          .s_axi_rready (s_axi_rready[p]),
+          .s_axi_rid    (s_axi_rid[6*p+:6]),
+          .s_axi_rdata  (s_axi_rdata[512*p+:512]),
+          .s_axi_rresp  (s_axi_rresp[2*p+:2]),
+          .s_axi_rlast  (s_axi_rlast[p]),
+          .src_valid    (port_src_valid[p]),
+          .src_ready    (port_src_ready[p]),
+          .src_row      (port_src_row[p]),
+          .src_nslots   (port_src_nslots[p]),
+          .src_eom      (port_src_eom[p]),
+          .rw_valid     (port_rw_valid),
+          .rw_tag       (port_rw_tag),
+          .rw_data      (port_rw_data),
+          .rc_valid     (sg_rd_done & seg_here),
+          .rc_tag       ({sg_done_tag[17:10], sg_done_tag[7:0]}),
+          .rc_resp      (sg_done_resp),
+          .wc_valid     (sg_wr_done & seg_here),
+          .wc_tag       (sg_done_tag),
+          .wc_resp      (sg_done_resp)
+      );
+
+      assign port_src_ready[p] = ob_src_ready[4*p+:4];
+      assign ob_src_valid[4*p+:4] = port_src_valid[p];
+
+      genvar c;
+      for (c = 0; c < 4; c = c + 1) begin : g_class
+        assign ob_src_row[1024*(4*p+c)+:1024] = port_src_row[p];
+        assign ob_src_nslots[4*(4*p+c)+:4] = port_src_nslots[p];
+        assign ob_src_eom[4*p+c] = port_src_eom[p];
+      end
+    end
+  endgenerate
 
 endmodule

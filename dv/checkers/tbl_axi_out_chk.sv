@@ -1,0 +1,271 @@
+// Outbound bridge checker
+
+module tbl_axi_out_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [3:0] s_axi_awvalid,
+    input logic [3:0] s_axi_awready,
+    input logic [23:0] s_axi_awid,
+    input logic [191:0] s_axi_awaddr,
+    input logic [31:0] s_axi_awlen,
+    input logic [3:0] s_axi_wvalid,
+    input logic [3:0] s_axi_wready,
+    input logic [3:0] s_axi_wlast,
+    input logic [3:0] s_axi_bvalid,
+    input logic [3:0] s_axi_bready,
+    input logic [23:0] s_axi_bid,
+    input logic [7:0] s_axi_bresp,
+    input logic [3:0] s_axi_arvalid,
+    input logic [3:0] s_axi_arready,
+    input logic [23:0] s_axi_arid,
+    input logic [191:0] s_axi_araddr,
+    input logic [31:0] s_axi_arlen,
+    input logic [3:0] s_axi_rvalid,
+    input logic [3:0] s_axi_rready,
+    input logic [23:0] s_axi_rid,
+    input logic [2047:0] s_axi_rdata,
+    input logic [7:0] s_axi_rresp,
+    input logic [3:0] s_axi_rlast,
+    input logic [15:0] ob_src_valid,
+    input logic [15:0] ob_src_ready,
+    input logic [16383:0] ob_src_row,
+    input logic [63:0] ob_src_nslots,
+    input logic [15:0] ob_src_eom,
+    input logic cn_req_valid,
+    input logic [2:0] cn_req_vc,
+    input logic cn_req_ready,
+    input logic cn_free_valid,
+    input logic [2:0] cn_free_vc,
+    input logic [4:0] cn_free_cnt
+);
+
+  // Every ready and valid output is low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert ({s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid} == '0)
+      else
+        $error(
+            "axi_out: ready or valid output high in reset: awready %b wready %b arready %b bvalid %b rvalid %b",
+            s_axi_awready,
+            s_axi_wready,
+            s_axi_arready,
+            s_axi_bvalid,
+            s_axi_rvalid
+        );
+      assert ({ob_src_valid, cn_req_valid, cn_free_valid} == '0)
+      else $error("axi_out: source or consumer valid high in reset");
+    end
+  end
+
+  genvar p;
+  generate
+    for (p = 0; p < 4; p++) begin : g_port
+
+      // Manager side: address and data held until taken
+      a_aw_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_axi_awvalid[p] && !s_axi_awready[p] |=> s_axi_awvalid[p] &&
+          $stable(
+          s_axi_awid[6*p+:6]
+      ) && $stable(
+          s_axi_awaddr[48*p+:48]
+      ) && $stable(
+          s_axi_awlen[8*p+:8]
+      ));
+      a_w_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_axi_wvalid[p] && !s_axi_wready[p] |=> s_axi_wvalid[p] && $stable(
+          s_axi_wlast[p]
+      ));
+      a_ar_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_axi_arvalid[p] && !s_axi_arready[p] |=> s_axi_arvalid[p] &&
+          $stable(
+          s_axi_arid[6*p+:6]
+      ) && $stable(
+          s_axi_araddr[48*p+:48]
+      ) && $stable(
+          s_axi_arlen[8*p+:8]
+      ));
+
+      // Subordinate side: responses held until taken
+      a_b_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_axi_bvalid[p] && !s_axi_bready[p] |=> s_axi_bvalid[p] &&
+          $stable(
+          s_axi_bid[6*p+:6]
+      ) && $stable(
+          s_axi_bresp[2*p+:2]
+      ));
+      a_r_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_axi_rvalid[p] && !s_axi_rready[p] |=> s_axi_rvalid[p] &&
+          $stable(
+          s_axi_rid[6*p+:6]
+      ) && $stable(
+          s_axi_rresp[2*p+:2]
+      ) && $stable(
+          s_axi_rlast[p]
+      ) && $stable(
+          s_axi_rdata[512*p+:512]
+      ));
+
+      // Count bursts and beats per ID
+      int unsigned r_len_q[64][$];
+      int unsigned r_left[64];
+      int unsigned w_open[64];
+      int unsigned w_beats_left;
+      int unsigned w_len_q[$];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int i = 0; i < 64; i++) begin
+            r_len_q[i].delete();
+            r_left[i] = 0;
+            w_open[i] = 0;
+          end
+          w_len_q.delete();
+          w_beats_left = 0;
+        end else begin
+          if (s_axi_arvalid[p] && s_axi_arready[p]) begin
+            r_len_q[s_axi_arid[6*p+:6]].push_back(s_axi_arlen[8*p+:8] + 1);
+          end
+          if (s_axi_awvalid[p] && s_axi_awready[p]) begin
+            w_open[s_axi_awid[6*p+:6]]++;
+            w_len_q.push_back(s_axi_awlen[8*p+:8] + 1);
+          end
+          if (s_axi_rvalid[p] && s_axi_rready[p]) begin
+            automatic int id = s_axi_rid[6*p+:6];
+            if (r_left[id] == 0) begin
+              assert (r_len_q[id].size() > 0)
+              else $error("axi_out port %0d: R beat for ID %0d with no read open", p, id);
+              if (r_len_q[id].size() > 0) r_left[id] = r_len_q[id].pop_front();
+            end
+            if (r_left[id] > 0) begin
+              assert (s_axi_rlast[p] == (r_left[id] == 1))
+              else
+                $error(
+                    "axi_out port %0d: RLAST wrong for ID %0d, %0d beats left", p, id, r_left[id]
+                );
+              r_left[id]--;
+            end
+          end
+          if (s_axi_bvalid[p] && s_axi_bready[p]) begin
+            automatic int id = s_axi_bid[6*p+:6];
+            assert (w_open[id] > 0)
+            else $error("axi_out port %0d: B for ID %0d with no write open", p, id);
+            if (w_open[id] > 0) w_open[id]--;
+          end
+          if (s_axi_wvalid[p] && s_axi_wready[p]) begin
+            if (w_beats_left == 0 && w_len_q.size() > 0) w_beats_left = w_len_q.pop_front();
+            assert (w_beats_left > 0)
+            else $error("axi_out port %0d: W beat taken before its AW", p);
+            if (w_beats_left > 0) begin
+              assert (s_axi_wlast[p] == (w_beats_left == 1))
+              else $error("axi_out port %0d: WLAST disagrees with AWLEN", p);
+              w_beats_left--;
+            end
+          end
+        end
+      end
+
+      // One source of a port at a time
+      a_src_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ob_src_valid[4*p+:4]));
+    end
+  endgenerate
+
+  genvar s;
+  generate
+    for (s = 0; s < 16; s++) begin : g_src
+      logic in_msg;
+
+      // Rows held until taken; a flush may withdraw them
+      a_row_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ob_src_valid[s] && !ob_src_ready[s] && !lc_flush |=> ob_src_valid[s] &&
+          $stable(
+          ob_src_row[1024*s+:1024]
+      ) && $stable(
+          ob_src_nslots[4*s+:4]
+      ) && $stable(
+          ob_src_eom[s]
+      ));
+      a_row_nslots :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ob_src_valid[s] |-> ob_src_nslots[4*s+:4] >= 4'd1 && ob_src_nslots[4*s+:4] <= 4'd8 &&
+          (ob_src_eom[s] || ob_src_nslots[4*s+:4] == 4'd8));
+
+      // A message starts with a header on the source's own VC
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          in_msg <= 1'b0;
+        end else if (lc_flush) begin
+          in_msg <= 1'b0;
+        end else if (ob_src_valid[s] && ob_src_ready[s]) begin
+          if (!in_msg) begin
+            assert (ob_src_row[1024*s+2+:3] == 3'(s % 4))
+            else $error("axi_out source %0d: header VC %0d", s, ob_src_row[1024*s+2+:3]);
+            assert (ob_src_row[1024*s+12+:2] == 2'(s / 4))
+            else $error("axi_out source %0d: header port %0d", s, ob_src_row[1024*s+12+:2]);
+          end
+          in_msg <= !ob_src_eom[s];
+        end
+      end
+    end
+  endgenerate
+
+  // Consumer requests
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_req_valid && !cn_req_ready && !lc_flush |=> lc_flush || (cn_req_valid && $stable(
+      cn_req_vc
+  )));
+  a_req_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_req_valid |-> cn_req_vc[2]);
+  a_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_free_valid |-> cn_free_vc[2] && cn_free_cnt >= 5'd1 && cn_free_cnt <= 5'd19);
+
+endmodule
+
+bind tbl_axi_out tbl_axi_out_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lc_flush     (lc_flush),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_awid   (s_axi_awid),
+    .s_axi_awaddr (s_axi_awaddr),
+    .s_axi_awlen  (s_axi_awlen),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_wlast  (s_axi_wlast),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_bid    (s_axi_bid),
+    .s_axi_bresp  (s_axi_bresp),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_arid   (s_axi_arid),
+    .s_axi_araddr (s_axi_araddr),
+    .s_axi_arlen  (s_axi_arlen),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .s_axi_rid    (s_axi_rid),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .s_axi_rlast  (s_axi_rlast),
+    .ob_src_valid (ob_src_valid),
+    .ob_src_ready (ob_src_ready),
+    .ob_src_row   (ob_src_row),
+    .ob_src_nslots(ob_src_nslots),
+    .ob_src_eom   (ob_src_eom),
+    .cn_req_valid (cn_req_valid),
+    .cn_req_vc    (cn_req_vc),
+    .cn_req_ready (cn_req_ready),
+    .cn_free_valid(cn_free_valid),
+    .cn_free_vc   (cn_free_vc),
+    .cn_free_cnt  (cn_free_cnt)
+);

@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/common/tbl_ram_sp.v
+rtl/bridge/tbl_axi_out_fifo.v
+rtl/bridge/tbl_axi_out_idtab.v
+rtl/bridge/tbl_axi_out_rdreq.v
+rtl/bridge/tbl_axi_out_wrreq.v
+rtl/bridge/tbl_axi_out_rtrk.v
+rtl/bridge/tbl_axi_out_wtrk.v
+rtl/bridge/tbl_axi_out_port.v
+rtl/bridge/tbl_axi_out_rsp.v
+rtl/bridge/tbl_axi_out.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_64x256.v
+dv/checkers/tbl_axi_out_fifo_chk.sv
+dv/checkers/tbl_axi_out_chk.sv
+dv/unit/axi_out/tb_axi_out.sv

@@ -1,0 +1,369 @@
+// Outbound bridge read tracker and R channel
+
+module tbl_axi_out_rtrk (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire alloc_valid,
+    input wire alloc_fixed,
+    input wire [5:0] alloc_id,
+    input wire [1:0] alloc_class,
+    input wire [7:0] alloc_beat_addr,
+    input wire [2:0] alloc_size,
+    input wire [7:0] alloc_beats_m1,
+    input wire alloc_last,
+    output wire [7:0] alloc_tag,
+    output wire alloc_full,
+    input wire [1:0] cpl_valid,
+    input wire [15:0] cpl_tag,
+    input wire [3:0] cpl_resp,
+    input wire [3:0] rw_valid,
+    input wire [31:0] rw_tag,
+    input wire [2047:0] rw_data,
+    output wire s_axi_rvalid,
+    input wire s_axi_rready,
+    output wire [5:0] s_axi_rid,
+    output wire [511:0] s_axi_rdata,
+    output wire [1:0] s_axi_rresp,
+    output wire s_axi_rlast,
+    output wire id_dec_valid,
+    output wire [5:0] id_dec_id
+);
+
+  // Keep the shared definitions whole, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NUM_TAG = 256;
+  localparam integer OUT_W = 6 + 2 + 1 + 512;
+
+  reg [7:0] tag_addr_q[0:NUM_TAG-1];
+  reg [2:0] tag_size_q[0:NUM_TAG-1];
+  reg [7:0] tag_beats_m1_q[0:NUM_TAG-1];
+  reg [NUM_TAG-1:0] tag_last_q;
+  reg [5:0] tag_id_q[0:NUM_TAG-1];
+  reg [NUM_TAG-1:0] tag_done_q;
+  reg [1:0] tag_resp_q[0:NUM_TAG-1];
+
+  reg [8:0] rt_fresh_q;
+  reg [7:0] rt_head_q[0:3];
+  reg [7:0] rt_tail_q[0:3];
+  reg [8:0] rt_count_q[0:3];
+  reg [8*NUM_TAG-1:0] rt_next_q;
+  reg rt_lock_q;
+  reg [1:0] rt_lock_class_q;
+  reg [1:0] rt_last_class_q;
+
+  reg cur_valid_q;
+  reg [7:0] cur_tag_q;
+  reg [7:0] cur_addr_q;
+  reg [7:0] cur_left_q;
+  reg [2:0] cur_size_q;
+  reg cur_last_q;
+  reg [5:0] cur_id_q;
+  reg [1:0] cur_resp_q;
+
+  reg rd_valid_s1;
+  reg [1:0] rd_bank_s1;
+  reg rd_err_s1;
+  reg [5:0] rd_id_s1;
+  reg [1:0] rd_resp_s1;
+  reg rd_last_s1;
+
+  wire [2:0] out_count;
+  wire out_empty;
+  // Beats are issued against the count, so the full flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_W-1:0] out_head;
+  wire [511:0] bank_rdata[0:3];
+
+  // Hand out tags never used since reset first, then freed ones
+  wire free_empty;
+  // The free list holds at most every tag, so it never overflows
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire free_full;
+  wire [8:0] free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] free_head;
+  wire fresh_left = !rt_fresh_q[8];
+  wire retire;
+  wire [7:0] retire_tag;
+  assign alloc_tag  = fresh_left ? rt_fresh_q[7:0] : free_head;
+  assign alloc_full = !fresh_left && free_empty;
+
+  tbl_axi_out_fifo #(
+      .WIDTH(8),
+      .DEPTH(NUM_TAG),
+      .AW   (8)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (retire),
+      .push_data(retire_tag),
+      .pop      (alloc_valid && !fresh_left),
+      .head     (free_head),
+      .empty    (free_empty),
+      .full     (free_full),
+      .count    (free_count)
+  );
+
+  // Record the new piece a cycle after its tag is handed out, off the path from the source
+  // ready. A piece taken in a flush cycle completes with SLVERR.
+  reg al_valid_q;
+  reg [7:0] al_tag_q;
+  reg al_error_q;
+  reg [1:0] al_class_q;
+  reg al_last_q;
+  reg [7:0] al_beat_addr_q;
+  reg [2:0] al_size_q;
+  reg [7:0] al_beats_m1_q;
+  reg [5:0] al_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_valid_q <= 1'b0;
+      al_tag_q   <= 8'd0;
+      al_error_q <= 1'b0;
+      al_class_q <= 2'd0;
+      al_last_q  <= 1'b0;
+    end else begin
+      al_valid_q <= alloc_valid;
+      al_tag_q   <= alloc_tag;
+      al_error_q <= alloc_fixed || lc_flush;
+      al_class_q <= alloc_class;
+      al_last_q  <= alloc_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_beat_addr_q <= alloc_beat_addr;
+    al_size_q <= alloc_size;
+    al_beats_m1_q <= alloc_beats_m1;
+    al_id_q <= alloc_id;
+  end
+
+  integer i;
+  always @(posedge clk) begin
+    if (al_valid_q) begin
+      tag_addr_q[al_tag_q] <= al_beat_addr_q;
+      tag_size_q[al_tag_q] <= al_size_q;
+      tag_beats_m1_q[al_tag_q] <= al_beats_m1_q;
+      tag_id_q[al_tag_q] <= al_id_q;
+    end
+  end
+
+  // Track completion; a flush completes every open tag with SLVERR
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_done_q <= {NUM_TAG{1'b0}};
+      tag_last_q <= {NUM_TAG{1'b0}};
+      for (i = 0; i < NUM_TAG; i = i + 1) tag_resp_q[i] <= TBL_RESP_OKAY;
+    end else begin
+      for (i = 0; i < NUM_TAG; i = i + 1) begin
+        if (lc_flush) begin
+          if (!tag_done_q[i] || (al_valid_q && al_tag_q == i[7:0])) begin
+            tag_done_q[i] <= 1'b1;
+            tag_resp_q[i] <= TBL_RESP_SLVERR;
+          end
+        end else if (al_valid_q && al_tag_q == i[7:0]) begin
+          tag_done_q[i] <= al_error_q;
+          tag_resp_q[i] <= al_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
+        end else if (cpl_valid[0] && cpl_tag[7:0] == i[7:0]) begin
+          tag_done_q[i] <= 1'b1;
+          tag_resp_q[i] <= cpl_resp[1:0];
+        end else if (cpl_valid[1] && cpl_tag[15:8] == i[7:0]) begin
+          tag_done_q[i] <= 1'b1;
+          tag_resp_q[i] <= cpl_resp[3:2];
+        end
+        if (al_valid_q && al_tag_q == i[7:0]) tag_last_q[i] <= al_last_q;
+      end
+    end
+  end
+
+  // Serve the classes in turn, each in request order
+  reg [3:0] class_ready;
+  reg [1:0] pick_class;
+  reg [1:0] rr_idx;
+  integer c;
+  integer r;
+  always @(*) begin
+    for (c = 0; c < 4; c = c + 1) begin
+      class_ready[c] = (rt_count_q[c] != 9'd0) && tag_done_q[rt_head_q[c]];
+    end
+    pick_class = rt_last_class_q;
+    rr_idx = 2'd0;
+    for (r = 3; r >= 0; r = r - 1) begin
+      rr_idx = rt_last_class_q + 2'd1 + r[1:0];
+      if (class_ready[rr_idx]) pick_class = rr_idx;
+    end
+  end
+
+  // Issue the beats of the current piece. Its response is copied when it is taken, because a
+  // piece that is done never changes again.
+  wire cur_err = cur_resp_q[1];
+  wire [1:0] cur_bank = cur_addr_q[7:6];
+  wire cur_final = (cur_left_q == 8'd0);
+  wire out_room = (out_count + {2'b00, rd_valid_s1}) < 3'd4;
+  wire beat_go = cur_valid_q && out_room && (cur_err || !rw_valid[cur_bank]);
+  assign retire = beat_go && cur_final;
+  assign retire_tag = cur_tag_q;
+
+  // Take the next piece from the head of its class list as the current one ends. A burst keeps
+  // the R channel while its next piece is ready; otherwise another class goes ahead, so a class
+  // whose answers stall cannot hold the others. Classes never share an ID, so the interleave
+  // is between IDs, as AXI allows.
+  wire keep_class = rt_lock_q && class_ready[rt_lock_class_q];
+  wire [1:0] sel_class = keep_class ? rt_lock_class_q : pick_class;
+  wire [7:0] head_tag = rt_head_q[sel_class];
+  wire load = (!cur_valid_q || retire) && class_ready[sel_class];
+
+  // Keep one list of open pieces per class. The tail of an empty list may already belong to
+  // another list, so its link is only written while the list holds pieces.
+  always @(posedge clk) begin
+    if (al_valid_q && rt_count_q[al_class_q] != 9'd0) begin
+      rt_next_q[8*rt_tail_q[al_class_q]+:8] <= al_tag_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_fresh_q <= 9'd0;
+      for (c = 0; c < 4; c = c + 1) begin
+        rt_head_q[c]  <= 8'd0;
+        rt_tail_q[c]  <= 8'd0;
+        rt_count_q[c] <= 9'd0;
+      end
+    end else begin
+      if (alloc_valid && fresh_left) rt_fresh_q <= rt_fresh_q + 9'd1;
+      for (c = 0; c < 4; c = c + 1) begin
+        if (load && sel_class == c[1:0]) begin
+          rt_head_q[c] <= (rt_count_q[c] == 9'd1) ? al_tag_q : rt_next_q[8*rt_head_q[c]+:8];
+        end else if (al_valid_q && al_class_q == c[1:0] && rt_count_q[c] == 9'd0) begin
+          rt_head_q[c] <= al_tag_q;
+        end
+        if (al_valid_q && al_class_q == c[1:0]) rt_tail_q[c] <= al_tag_q;
+        rt_count_q[c] <= rt_count_q[c] + {8'd0, al_valid_q && al_class_q == c[1:0]} -
+            {8'd0, load && sel_class == c[1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      cur_tag_q <= 8'd0;
+      cur_addr_q <= 8'd0;
+      cur_left_q <= 8'd0;
+      cur_size_q <= 3'd0;
+      cur_last_q <= 1'b0;
+      cur_id_q <= 6'd0;
+      cur_resp_q <= 2'd0;
+      rt_lock_q <= 1'b0;
+      rt_lock_class_q <= 2'd0;
+      rt_last_class_q <= 2'd3;
+    end else begin
+      if (load) begin
+        cur_valid_q <= 1'b1;
+        cur_tag_q <= head_tag;
+        cur_addr_q <= tag_addr_q[head_tag];
+        cur_left_q <= tag_beats_m1_q[head_tag];
+        cur_size_q <= tag_size_q[head_tag];
+        cur_last_q <= tag_last_q[head_tag];
+        cur_id_q <= tag_id_q[head_tag];
+        cur_resp_q <= tag_resp_q[head_tag];
+        rt_lock_q <= !tag_last_q[head_tag];
+        rt_lock_class_q <= sel_class;
+        if (tag_last_q[head_tag]) rt_last_class_q <= sel_class;
+      end else if (beat_go) begin
+        if (cur_final) cur_valid_q <= 1'b0;
+        cur_addr_q <= cur_addr_q + (8'd1 << cur_size_q);
+        cur_left_q <= cur_left_q - 8'd1;
+      end
+    end
+  end
+
+  // Read-data buffer: one bank per 64 B row of the tag's 256 B slot
+  genvar q;
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_bank
+      wire bank_wr = rw_valid[q];
+      wire bank_rd = beat_go && !cur_err && (cur_bank == q);
+      tbl_ram_sp #(
+          .DEPTH(256),
+          .WIDTH(512),
+          .AW   (8)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_wr || bank_rd),
+          .we   (bank_wr),
+          .addr (bank_wr ? rw_tag[8*q+:8] : cur_tag_q),
+          .wdata(rw_data[512*q+:512]),
+          .rdata(bank_rdata[q])
+      );
+    end
+  endgenerate
+
+  // Carry the beat through the RAM read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1 <= 1'b0;
+      rd_bank_s1  <= 2'd0;
+      rd_err_s1   <= 1'b0;
+      rd_id_s1    <= 6'd0;
+      rd_resp_s1  <= 2'd0;
+      rd_last_s1  <= 1'b0;
+    end else begin
+      rd_valid_s1 <= beat_go;
+      if (beat_go) begin
+        rd_bank_s1 <= cur_bank;
+        rd_err_s1  <= cur_err;
+        rd_id_s1   <= cur_id_q;
+        rd_resp_s1 <= cur_resp_q;
+        rd_last_s1 <= cur_last_q && cur_final;
+      end
+    end
+  end
+
+  // Release the burst's ID a cycle later, off the path that picks the next beat
+  reg dec_valid_q;
+  reg [5:0] dec_id_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= 1'b0;
+      dec_id_q <= 6'd0;
+    end else begin
+      dec_valid_q <= retire && cur_last_q;
+      dec_id_q <= cur_id_q;
+    end
+  end
+  assign id_dec_valid = dec_valid_q;
+  assign id_dec_id = dec_id_q;
+
+  // Error beats carry zero data
+  wire [511:0] beat_data = rd_err_s1 ? {512{1'b0}} : bank_rdata[rd_bank_s1];
+
+  tbl_axi_out_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(4),
+      .AW   (2)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (rd_valid_s1),
+      .push_data({rd_id_s1, rd_resp_s1, rd_last_s1, beat_data}),
+      .pop      (s_axi_rvalid && s_axi_rready),
+      .head     (out_head),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  assign s_axi_rvalid = !out_empty;
+  assign {s_axi_rid, s_axi_rresp, s_axi_rlast, s_axi_rdata} = out_head;
+
+endmodule
