@@ -286,7 +286,9 @@ Bits       Field
 [127:96]   zero
 =========  ==========================================================================
 
-A response copies the port, tag and address of its request. A read response
+Every slot of a message is fully defined. A byte of a write whose strobe is
+clear is sent as zero, and so are the bytes of a slot that a read response does
+not cover. A response copies the port, tag and address of its request. A read response
 has as many data slots as its request asked for. A write request covers the
 16-byte slots that its bytes touch. If any byte of a covered slot is not
 written, the message carries strobe slots: one when it has up to eight data
