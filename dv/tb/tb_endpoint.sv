@@ -1,0 +1,917 @@
+// Endpoint top-level testbench
+
+module tb_endpoint;
+
+  import tbl_tb_ref::*;
+
+  localparam int HALF_PERIOD = 1111;
+  localparam int PROGRESS_EVERY = 5000;
+
+  // Register map
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_LINK_STATUS = 12'h008;
+  localparam bit [11:0] REG_DIE_ID = 12'h00C;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam bit [11:0] REG_CNT_CRC = 12'h100;
+  localparam bit [31:0] ID_VALUE = 32'h5442_4C01;
+  localparam int IRQ_LINK_UP = 8;
+
+  logic clk = 1'b0;
+  logic rst_n[NUM_INST];
+
+  // PCS beats, indexed by the sending instance
+  wire tx_valid[NUM_INST];
+  wire tx_ready[NUM_INST];
+  wire tx_sof[NUM_INST];
+  wire [1023:0] tx_data[NUM_INST];
+  wire rx_valid[NUM_INST];
+  wire rx_sof[NUM_INST];
+  wire [1023:0] rx_data[NUM_INST];
+  wire irq[NUM_INST];
+
+  string test_name = "uc1_random";
+  longint watchdog = 0;
+  int txns = 0;
+  int reset_errors = 0;
+
+  always #HALF_PERIOD clk = ~clk;
+
+  // Count cycles on the falling edge so every model sees one value per rising edge
+  always @(negedge clk) cycle++;
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_inst
+    wire [   3:0] s_axi_awvalid;
+    wire [   3:0] s_axi_awready;
+    wire [  23:0] s_axi_awid;
+    wire [ 191:0] s_axi_awaddr;
+    wire [  31:0] s_axi_awlen;
+    wire [  11:0] s_axi_awsize;
+    wire [   7:0] s_axi_awburst;
+    wire [  15:0] s_axi_awqos;
+    wire [  31:0] s_axi_awuser;
+    wire [   3:0] s_axi_wvalid;
+    wire [   3:0] s_axi_wready;
+    wire [2047:0] s_axi_wdata;
+    wire [ 255:0] s_axi_wstrb;
+    wire [   3:0] s_axi_wlast;
+    wire [   3:0] s_axi_bvalid;
+    wire [   3:0] s_axi_bready;
+    wire [  23:0] s_axi_bid;
+    wire [   7:0] s_axi_bresp;
+    wire [   3:0] s_axi_arvalid;
+    wire [   3:0] s_axi_arready;
+    wire [  23:0] s_axi_arid;
+    wire [ 191:0] s_axi_araddr;
+    wire [  31:0] s_axi_arlen;
+    wire [  11:0] s_axi_arsize;
+    wire [   7:0] s_axi_arburst;
+    wire [  15:0] s_axi_arqos;
+    wire [  31:0] s_axi_aruser;
+    wire [   3:0] s_axi_rvalid;
+    wire [   3:0] s_axi_rready;
+    wire [  23:0] s_axi_rid;
+    wire [2047:0] s_axi_rdata;
+    wire [   7:0] s_axi_rresp;
+    wire [   3:0] s_axi_rlast;
+
+    wire          m_axi_awvalid;
+    wire          m_axi_awready;
+    wire [   3:0] m_axi_awid;
+    wire [  47:0] m_axi_awaddr;
+    wire [   7:0] m_axi_awlen;
+    wire [   2:0] m_axi_awsize;
+    wire [   1:0] m_axi_awburst;
+    wire          m_axi_wvalid;
+    wire          m_axi_wready;
+    wire [1023:0] m_axi_wdata;
+    wire [ 127:0] m_axi_wstrb;
+    wire          m_axi_wlast;
+    wire          m_axi_bvalid;
+    wire          m_axi_bready;
+    wire [   3:0] m_axi_bid;
+    wire [   1:0] m_axi_bresp;
+    wire          m_axi_arvalid;
+    wire          m_axi_arready;
+    wire [   3:0] m_axi_arid;
+    wire [  47:0] m_axi_araddr;
+    wire [   7:0] m_axi_arlen;
+    wire [   2:0] m_axi_arsize;
+    wire [   1:0] m_axi_arburst;
+    wire          m_axi_rvalid;
+    wire          m_axi_rready;
+    wire [   3:0] m_axi_rid;
+    wire [1023:0] m_axi_rdata;
+    wire [   1:0] m_axi_rresp;
+    wire          m_axi_rlast;
+
+    wire          psel;
+    wire          penable;
+    wire          pwrite;
+    wire [  11:0] paddr;
+    wire [  31:0] pwdata;
+    wire [   3:0] pstrb;
+    wire [   2:0] pprot;
+    wire [  31:0] prdata;
+    wire          pready;
+    wire          pslverr;
+
+    tbl_endpoint u_ep (
+        .clk(clk),
+        .rst_n(rst_n[i]),
+        .s_axi_awvalid(s_axi_awvalid),
+        .s_axi_awready(s_axi_awready),
+        .s_axi_awid(s_axi_awid),
+        .s_axi_awaddr(s_axi_awaddr),
+        .s_axi_awlen(s_axi_awlen),
+        .s_axi_awsize(s_axi_awsize),
+        .s_axi_awburst(s_axi_awburst),
+        .s_axi_awqos(s_axi_awqos),
+        .s_axi_awuser(s_axi_awuser),
+        .s_axi_wvalid(s_axi_wvalid),
+        .s_axi_wready(s_axi_wready),
+        .s_axi_wdata(s_axi_wdata),
+        .s_axi_wstrb(s_axi_wstrb),
+        .s_axi_wlast(s_axi_wlast),
+        .s_axi_bvalid(s_axi_bvalid),
+        .s_axi_bready(s_axi_bready),
+        .s_axi_bid(s_axi_bid),
+        .s_axi_bresp(s_axi_bresp),
+        .s_axi_arvalid(s_axi_arvalid),
+        .s_axi_arready(s_axi_arready),
+        .s_axi_arid(s_axi_arid),
+        .s_axi_araddr(s_axi_araddr),
+        .s_axi_arlen(s_axi_arlen),
+        .s_axi_arsize(s_axi_arsize),
+        .s_axi_arburst(s_axi_arburst),
+        .s_axi_arqos(s_axi_arqos),
+        .s_axi_aruser(s_axi_aruser),
+        .s_axi_rvalid(s_axi_rvalid),
+        .s_axi_rready(s_axi_rready),
+        .s_axi_rid(s_axi_rid),
+        .s_axi_rdata(s_axi_rdata),
+        .s_axi_rresp(s_axi_rresp),
+        .s_axi_rlast(s_axi_rlast),
+        .m_axi_awvalid(m_axi_awvalid),
+        .m_axi_awready(m_axi_awready),
+        .m_axi_awid(m_axi_awid),
+        .m_axi_awaddr(m_axi_awaddr),
+        .m_axi_awlen(m_axi_awlen),
+        .m_axi_awsize(m_axi_awsize),
+        .m_axi_awburst(m_axi_awburst),
+        .m_axi_wvalid(m_axi_wvalid),
+        .m_axi_wready(m_axi_wready),
+        .m_axi_wdata(m_axi_wdata),
+        .m_axi_wstrb(m_axi_wstrb),
+        .m_axi_wlast(m_axi_wlast),
+        .m_axi_bvalid(m_axi_bvalid),
+        .m_axi_bready(m_axi_bready),
+        .m_axi_bid(m_axi_bid),
+        .m_axi_bresp(m_axi_bresp),
+        .m_axi_arvalid(m_axi_arvalid),
+        .m_axi_arready(m_axi_arready),
+        .m_axi_arid(m_axi_arid),
+        .m_axi_araddr(m_axi_araddr),
+        .m_axi_arlen(m_axi_arlen),
+        .m_axi_arsize(m_axi_arsize),
+        .m_axi_arburst(m_axi_arburst),
+        .m_axi_rvalid(m_axi_rvalid),
+        .m_axi_rready(m_axi_rready),
+        .m_axi_rid(m_axi_rid),
+        .m_axi_rdata(m_axi_rdata),
+        .m_axi_rresp(m_axi_rresp),
+        .m_axi_rlast(m_axi_rlast),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .paddr(paddr),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .pprot(pprot),
+        .prdata(prdata),
+        .pready(pready),
+        .pslverr(pslverr),
+        .irq(irq[i]),
+        .pcs_tx_valid(tx_valid[i]),
+        .pcs_tx_ready(tx_ready[i]),
+        .pcs_tx_sof(tx_sof[i]),
+        .pcs_tx_data(tx_data[i]),
+        .pcs_rx_valid(rx_valid[1-i]),
+        .pcs_rx_sof(rx_sof[1-i]),
+        .pcs_rx_data(rx_data[1-i])
+    );
+
+    for (genvar p = 0; p < NUM_PORT; p++) begin : g_port
+      tbl_tb_axi_master #(
+          .INST(i),
+          .PORT(p)
+      ) u_master (
+          .clk(clk),
+          .rst_n(rst_n[i]),
+          .awvalid(s_axi_awvalid[p]),
+          .awready(s_axi_awready[p]),
+          .awid(s_axi_awid[6*p+:6]),
+          .awaddr(s_axi_awaddr[48*p+:48]),
+          .awlen(s_axi_awlen[8*p+:8]),
+          .awsize(s_axi_awsize[3*p+:3]),
+          .awburst(s_axi_awburst[2*p+:2]),
+          .awqos(s_axi_awqos[4*p+:4]),
+          .awuser(s_axi_awuser[8*p+:8]),
+          .wvalid(s_axi_wvalid[p]),
+          .wready(s_axi_wready[p]),
+          .wdata(s_axi_wdata[512*p+:512]),
+          .wstrb(s_axi_wstrb[64*p+:64]),
+          .wlast(s_axi_wlast[p]),
+          .bvalid(s_axi_bvalid[p]),
+          .bready(s_axi_bready[p]),
+          .bid(s_axi_bid[6*p+:6]),
+          .bresp(s_axi_bresp[2*p+:2]),
+          .arvalid(s_axi_arvalid[p]),
+          .arready(s_axi_arready[p]),
+          .arid(s_axi_arid[6*p+:6]),
+          .araddr(s_axi_araddr[48*p+:48]),
+          .arlen(s_axi_arlen[8*p+:8]),
+          .arsize(s_axi_arsize[3*p+:3]),
+          .arburst(s_axi_arburst[2*p+:2]),
+          .arqos(s_axi_arqos[4*p+:4]),
+          .aruser(s_axi_aruser[8*p+:8]),
+          .rvalid(s_axi_rvalid[p]),
+          .rready(s_axi_rready[p]),
+          .rid(s_axi_rid[6*p+:6]),
+          .rdata(s_axi_rdata[512*p+:512]),
+          .rresp(s_axi_rresp[2*p+:2]),
+          .rlast(s_axi_rlast[p])
+      );
+    end
+
+    tbl_tb_hbm #(
+        .INST(i)
+    ) u_hbm (
+        .clk(clk),
+        .rst_n(rst_n[i]),
+        .awvalid(m_axi_awvalid),
+        .awready(m_axi_awready),
+        .awid(m_axi_awid),
+        .awaddr(m_axi_awaddr),
+        .awlen(m_axi_awlen),
+        .awsize(m_axi_awsize),
+        .awburst(m_axi_awburst),
+        .wvalid(m_axi_wvalid),
+        .wready(m_axi_wready),
+        .wdata(m_axi_wdata),
+        .wstrb(m_axi_wstrb),
+        .wlast(m_axi_wlast),
+        .bvalid(m_axi_bvalid),
+        .bready(m_axi_bready),
+        .bid(m_axi_bid),
+        .bresp(m_axi_bresp),
+        .arvalid(m_axi_arvalid),
+        .arready(m_axi_arready),
+        .arid(m_axi_arid),
+        .araddr(m_axi_araddr),
+        .arlen(m_axi_arlen),
+        .arsize(m_axi_arsize),
+        .arburst(m_axi_arburst),
+        .rvalid(m_axi_rvalid),
+        .rready(m_axi_rready),
+        .rid(m_axi_rid),
+        .rdata(m_axi_rdata),
+        .rresp(m_axi_rresp),
+        .rlast(m_axi_rlast)
+    );
+
+    tbl_tb_apb #(
+        .INST(i)
+    ) u_apb (
+        .clk(clk),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .paddr(paddr),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .pprot(pprot),
+        .prdata(prdata),
+        .pready(pready),
+        .pslverr(pslverr)
+    );
+
+    tbl_tb_channel #(
+        .DIR(i)
+    ) u_channel (
+        .clk(clk),
+        .tx_rst_n(rst_n[i]),
+        .tx_valid(tx_valid[i]),
+        .tx_ready(tx_ready[i]),
+        .tx_sof(tx_sof[i]),
+        .tx_data(tx_data[i]),
+        .rx_valid(rx_valid[i]),
+        .rx_sof(rx_sof[i]),
+        .rx_data(rx_data[i])
+    );
+
+    // Check that no port accepts or offers a transfer while in reset
+    always @(posedge clk) begin
+      if (rst_n[i] === 1'b0) begin
+        if (s_axi_awready !== 4'h0 || s_axi_wready !== 4'h0 || s_axi_arready !== 4'h0 ||
+            s_axi_bvalid !== 4'h0 || s_axi_rvalid !== 4'h0 || m_axi_awvalid !== 1'b0 ||
+            m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 || m_axi_bready !== 1'b0 ||
+            m_axi_rready !== 1'b0 || pready !== 1'b0 || tx_valid[i] !== 1'b0) begin
+          reset_errors++;
+          fail($sformatf(
+               {
+                 "instance %0d in reset: awready %b wready %b arready %b bvalid %b ",
+                 "rvalid %b, HBM awvalid %b wvalid %b arvalid %b bready %b rready %b, ",
+                 "pready %b, PCS valid %b"
+               },
+               i,
+               s_axi_awready,
+               s_axi_wready,
+               s_axi_arready,
+               s_axi_bvalid,
+               s_axi_rvalid,
+               m_axi_awvalid,
+               m_axi_wvalid,
+               m_axi_arvalid,
+               m_axi_bready,
+               m_axi_rready,
+               pready,
+               tx_valid[i]
+               ));
+        end
+      end
+    end
+  end
+
+  // Register access by instance number
+  task automatic apb_read(int inst, bit [11:0] addr, output bit [31:0] data);
+    if (inst == 0) g_inst[0].u_apb.read(addr, data);
+    else g_inst[1].u_apb.read(addr, data);
+  endtask
+
+  task automatic apb_write(int inst, bit [11:0] addr, bit [31:0] data);
+    if (inst == 0) g_inst[0].u_apb.write(addr, data);
+    else g_inst[1].u_apb.write(addr, data);
+  endtask
+
+  function automatic longint apb_done_cycle(int inst);
+    return (inst == 0) ? g_inst[0].u_apb.last_done_cycle : g_inst[1].u_apb.last_done_cycle;
+  endfunction
+
+  function automatic int apb_waits(int inst);
+    return (inst == 0) ? g_inst[0].u_apb.last_waits : g_inst[1].u_apb.last_waits;
+  endfunction
+
+  function automatic string pct(longint num, longint den);
+    if (den == 0) return "n/a (nothing measured)";
+    return $sformatf("%0.2f%%", 100.0 * real'(num) / real'(den));
+  endfunction
+
+  function automatic void figure(string name, longint num, longint den, real target);
+    string verdict;
+    if (den == 0) verdict = "MISS (nothing measured)";
+    else if (100.0 * real'(num) / real'(den) >= target) verdict = "met";
+    else verdict = "MISS";
+    $display("FIGURE %s: %s (%0d / %0d), target >= %0.0f%%: %s", name, pct(num, den), num, den,
+             target, verdict);
+  endfunction
+
+  function automatic void report_link(int dir, string label, bit with_target);
+    longint slots;
+    slots = 15 * cstat[dir].flits;
+    if (cstat[dir].flits == 0)
+      fail($sformatf("%s: no flits measured on direction %0d", label, dir));
+    $display("FIGURE %s: direction %0d->%0d flits %0d (data %0d, idle %0d, credit %0d, sync %0d)",
+             label, dir, 1 - dir, cstat[dir].flits, cstat[dir].data_flits, cstat[dir].idle_flits,
+             cstat[dir].credit_flits, cstat[dir].sync_flits);
+    if (with_target)
+      figure($sformatf("%s flit capacity used %0d->%0d", label, dir, 1 - dir), cstat[dir].msg_slots,
+             slots, 90.0);
+    else
+      $display(
+          "FIGURE %s flit capacity used %0d->%0d: %s (no target in this test)",
+          label,
+          dir,
+          1 - dir,
+          pct(
+              cstat[dir].msg_slots, slots
+          )
+      );
+  endfunction
+
+  function automatic void clear_measure();
+    for (int d = 0; d < NUM_INST; d++) begin
+      cstat[d].flits = 0;
+      cstat[d].data_flits = 0;
+      cstat[d].idle_flits = 0;
+      cstat[d].credit_flits = 0;
+      cstat[d].sync_flits = 0;
+      cstat[d].init_flits = 0;
+      cstat[d].msg_slots = 0;
+      cstat[d].three_write_flits = 0;
+      cstat[d].whole_writes = 0;
+    end
+  endfunction
+
+  function automatic void report_transactions();
+    int rd = 0, wr = 0, fx = 0;
+    for (int m = 0; m < NUM_MASTER; m++) begin
+      rd += rd_done[m];
+      wr += wr_done[m];
+      fx += fixed_done[m];
+    end
+    $display("FIGURE transactions completed: %0d reads, %0d writes, %0d FIXED", rd, wr, fx);
+    for (int i = 0; i < NUM_INST; i++) begin
+      longint aw = 0, w = 0, ar = 0;
+      for (int p = 0; p < NUM_PORT; p++) begin
+        aw += mstat[i*NUM_PORT+p].aw_stall;
+        w += mstat[i*NUM_PORT+p].w_stall;
+        ar += mstat[i*NUM_PORT+p].ar_stall;
+      end
+      $display("FIGURE instance %0d ports: cycles with valid and no ready: AW %0d, W %0d, AR %0d",
+               i, aw, w, ar);
+    end
+    for (int i = 0; i < NUM_INST; i++)
+    $display(
+        "FIGURE HBM %0d: %0d write bursts (%0d B), %0d read bursts (%0d B), peak %0d outstanding",
+        i,
+        hstat[i].wr_bursts,
+        hstat[i].wr_bytes,
+        hstat[i].rd_bursts,
+        hstat[i].rd_bytes,
+        hstat[i].max_active
+    );
+  endfunction
+
+  // Print the cover counts, and fail on an event the test must reach
+  function automatic void report_cover(bit required);
+    longint opcode[4], strobe1 = 0, strobe2 = 0, continued = 0, flit_type[8];
+    string names[8] = '{"idle", "data", "credit", "sync", "init", "type 5", "type 6", "type 7"};
+    for (int k = 0; k < 8; k++) flit_type[k] = 0;
+    for (int k = 0; k < 4; k++) opcode[k] = 0;
+    for (int d = 0; d < NUM_INST; d++) begin
+      for (int k = 0; k < 4; k++) opcode[k] += flit_cover[d].opcode[k];
+      for (int k = 0; k < 8; k++) flit_type[k] += flit_cover[d].flit_type[k];
+      strobe1 += flit_cover[d].strobe1;
+      strobe2 += flit_cover[d].strobe2;
+      continued += flit_cover[d].continued;
+    end
+    $display(
+        "COVER requests: %0d WRAP, %0d narrow, %0d partial write beats, %0d FIXED, %0d class changes of an ID",
+        req_cover.wrap, req_cover.narrow, req_cover.partial, req_cover.fixed,
+        req_cover.class_change);
+    $display(
+        "COVER headers: %0d read requests, %0d write requests, %0d read responses, %0d write responses",
+        opcode[0], opcode[1], opcode[2], opcode[3]);
+    $display(
+        "COVER headers: %0d with one strobe slot, %0d with two, %0d continued into the next flit",
+        strobe1, strobe2, continued);
+    $display("COVER flits: %0d idle, %0d data, %0d credit, %0d sync, %0d init", flit_type[0],
+             flit_type[1], flit_type[2], flit_type[3], flit_type[4]);
+    if (!required) return;
+    if (req_cover.wrap == 0 || req_cover.narrow == 0 || req_cover.partial == 0 ||
+        req_cover.class_change == 0)
+      fail("cover: a WRAP, narrow, partial or class-changing request was never made");
+    for (int k = 0; k < 4; k++)
+    if (opcode[k] == 0) fail($sformatf("cover: no header with opcode %0d was sent", k));
+    if (strobe1 == 0 || strobe2 == 0) fail("cover: no partial write with one or two strobe slots");
+    if (continued == 0) fail("cover: no message continued into the next flit");
+    foreach (names[k])
+    if ((k == 0 || k == 1 || k == 3 || k == 4) && flit_type[k] == 0)
+      fail($sformatf("cover: no %s flit was sent", names[k]));
+  endfunction
+
+  function automatic void progress();
+    int rd = 0, wr = 0, gen = 0, tgt = 0;
+    for (int m = 0; m < NUM_MASTER; m++) begin
+      rd += rd_done[m];
+      wr += wr_done[m] + fixed_done[m];
+      gen += mstat[m].generated;
+      tgt += mcfg[m].target;
+    end
+    $display(
+        "[cycle %0d] %s: issued %0d of %0d, done %0d reads %0d writes, %0d outstanding, %0d errors",
+        cycle, test_name, gen, tgt, rd, wr, total_outstanding(), errors);
+  endfunction
+
+  task automatic finish(string reason);
+    if (errors == 0 && reason == "") begin
+      $display("%s: PASS", test_name);
+      $finish;
+      return;
+    end
+    if (reason == "") reason = $sformatf("%0d errors, first: %s", errors, first_message);
+    $display("%s: FAIL (%s)", test_name, reason);
+    $fatal(1, "%s failed", test_name);
+  endtask
+
+  // Cycle watchdog and progress
+  always @(negedge clk) begin
+    if (cycle % PROGRESS_EVERY == 0) progress();
+    if (watchdog > 0 && cycle >= watchdog) begin
+      progress();
+      for (int m = 0; m < NUM_MASTER; m++)
+      if (outstanding[m] > 0 || mstat[m].generated < mcfg[m].target)
+        $display(
+            "watchdog: master %0d (instance %0d port %0d) issued %0d of %0d, %0d outstanding",
+            m,
+            m / NUM_PORT,
+            m % NUM_PORT,
+            mstat[m].generated,
+            mcfg[m].target,
+            outstanding[m]
+        );
+      for (int m = 0; m < NUM_MASTER; m++)
+      $display(
+          "watchdog: master %0d accepted %0d AW, %0d W, %0d AR; %0d requests queued",
+          m,
+          mstat[m].aw_sent,
+          mstat[m].w_sent,
+          mstat[m].ar_sent,
+          mstat[m].queued
+      );
+      for (int d = 0; d < NUM_INST; d++)
+      $display(
+          "watchdog: channel %0d->%0d carried %0d flits, %0d data",
+          d,
+          1 - d,
+          cstat[d].all_flits,
+          cstat[d].all_data_flits
+      );
+      report_transactions();
+      finish($sformatf("watchdog at cycle %0d", cycle));
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Hold reset, then release it between clock edges
+  task automatic reset_both(int cycles);
+    @(negedge clk);
+    #1;
+    rst_n[0] = 1'b0;
+    rst_n[1] = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    #1;
+    rst_n[0] = 1'b1;
+    rst_n[1] = 1'b1;
+  endtask
+
+  // Check the ID, program the die numbers and wait for the link
+  task automatic bring_up();
+    bit [31:0] value;
+    bit up[NUM_INST];
+    for (int i = 0; i < NUM_INST; i++) begin
+      apb_read(i, REG_ID, value);
+      if (value != ID_VALUE) fail($sformatf("instance %0d: ID reads %h", i, value));
+      apb_write(i, REG_DIE_ID, 32'(die_id[i]));
+      apb_write(i, REG_IRQ_ENABLE, 32'h1FF);
+    end
+    $display("[cycle %0d] waiting for link up", cycle);
+    up[0] = 1'b0;
+    up[1] = 1'b0;
+    while (!(up[0] && up[1])) begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        apb_read(i, REG_LINK_STATUS, value);
+        up[i] = value[0];
+      end
+      wait_cycles(32);
+    end
+    $display("[cycle %0d] link up on both instances", cycle);
+  endtask
+
+  // Run the configured requesters and measure while they issue
+  task automatic run_phase(string label, bit [NUM_MASTER-1:0] active);
+    bit issuing, busy;
+    $display("[cycle %0d] phase %s starts", cycle, label);
+    clear_measure();
+    for (int d = 0; d < NUM_INST; d++) ccfg[d].measure = 1'b1;
+    for (int m = 0; m < NUM_MASTER; m++) if (active[m]) mcfg[m].go = 1'b1;
+    issuing = 1'b1;
+    busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      if (issuing) begin
+        issuing = 1'b0;
+        for (int m = 0; m < NUM_MASTER; m++)
+        if (active[m] && (mstat[m].generated < mcfg[m].target || mstat[m].queued > 0))
+          issuing = 1'b1;
+        if (!issuing) begin
+          for (int d = 0; d < NUM_INST; d++) ccfg[d].measure = 1'b0;
+          $display("[cycle %0d] phase %s: every request issued", cycle, label);
+        end
+      end
+      busy = issuing || total_outstanding() > 0;
+    end
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].go = 1'b0;
+    $display("[cycle %0d] phase %s: every response received", cycle, label);
+  endtask
+
+  // Checks after the traffic has drained
+  task automatic final_checks(bit lossless);
+    bit [31:0] value;
+    wait_cycles(300);
+    for (int i = 0; i < NUM_INST; i++)
+      if (hstat[i].pending != 0 || hstat[i].active != 0)
+        fail($sformatf(
+             "HBM %0d: %0d requests or beats left, %0d transactions open",
+             i,
+             hstat[i].pending,
+             hstat[i].active
+             ));
+    if (total_outstanding() != 0) fail("transactions outstanding at the end");
+    void'(g_inst[0].u_hbm.compare_memory());
+    void'(g_inst[1].u_hbm.compare_memory());
+    for (int i = 0; i < NUM_INST; i++) begin
+      apb_read(i, REG_LINK_STATUS, value);
+      if (value[2:0] != 3'b001)
+        fail($sformatf("instance %0d: LINK_STATUS %h at the end", i, value));
+      if (lossless) begin
+        for (int c = 0; c < 6; c++) begin
+          apb_read(i, REG_CNT_CRC + 12'(4 * c), value);
+          if (value != 0)
+            fail($sformatf(
+                 "instance %0d: error counter at %h reads %0d on a lossless link",
+                 i,
+                 REG_CNT_CRC + 12'(4 * c),
+                 value
+                 ));
+        end
+        apb_read(i, REG_IRQ_STATUS, value);
+        if (value[7:0] != 0 || !value[IRQ_LINK_UP])
+          fail($sformatf("instance %0d: IRQ_STATUS %h, expected only LINK_UP", i, value));
+      end
+    end
+    for (int d = 0; d < NUM_INST; d++)
+      $display(
+          "FIGURE channel %0d->%0d: %0d flits sent in all, %0d data",
+          d,
+          1 - d,
+          cstat[d].all_flits,
+          cstat[d].all_data_flits
+      );
+  endtask
+
+  function automatic void set_all(int mode, int target);
+    for (int m = 0; m < NUM_MASTER; m++) begin
+      mcfg[m].mode   = mode;
+      mcfg[m].target = target;
+    end
+  endfunction
+
+  // Random reads and writes on every port of both instances
+  task automatic test_random(int latency, int per_port, string label);
+    for (int d = 0; d < NUM_INST; d++) ccfg[d].latency = latency;
+    reset_both(20);
+    bring_up();
+    set_all(MODE_RANDOM, per_port);
+    run_phase(label, '1);
+    final_checks(1'b1);
+    report_transactions();
+    report_cover(1'b1);
+    report_link(0, label, 1'b1);
+    report_link(1, label, 1'b1);
+  endtask
+
+  // Stream 64 B full writes from one instance, or read them back on every port
+  task automatic test_stream(int per_port, bit merge_figures);
+    longint share_num[NUM_INST], share_den[NUM_INST], writes[NUM_INST];
+    longint cap_num[NUM_INST], cap_den[NUM_INST];
+    int bursts_before;
+    for (int i = 0; i < NUM_INST; i++) begin
+      hcfg[i].ready_pct = 100;
+      hcfg[i].rgap_pct  = 0;
+    end
+    reset_both(20);
+    bring_up();
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (merge_figures && i == 1) break;
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        mcfg[m].mode = MODE_STREAM_WR;
+        mcfg[m].stream_start = 0;
+        mcfg[m].target = per_port;
+        mcfg[m].bready_pct = 100;
+      end
+      bursts_before = hstat[1-i].wr_bursts;
+      run_phase($sformatf("stream writes from instance %0d", i),
+                NUM_MASTER'(4'hF) << (NUM_PORT * i));
+      share_num[i] = cstat[i].three_write_flits;
+      share_den[i] = cstat[i].data_flits;
+      writes[i] = cstat[i].whole_writes;
+      cap_num[i] = cstat[i].msg_slots;
+      cap_den[i] = 15 * cstat[i].flits;
+      report_link(i, $sformatf("stream writes %0d->%0d", i, 1 - i), 1'b0);
+      $display(
+          "FIGURE HBM %0d: %0d write bursts for %0d 64 B writes (%0.2f writes per burst)", 1 - i,
+          hstat[1-i].wr_bursts - bursts_before, NUM_PORT * per_port,
+          real'(NUM_PORT * per_port) / real'((hstat[1-i].wr_bursts - bursts_before) > 0 ? (hstat[1-i].wr_bursts - bursts_before) : 1));
+    end
+
+    // Read every streamed line back
+    for (int m = 0; m < NUM_MASTER; m++) begin
+      mcfg[m].mode = MODE_STREAM_RD;
+      mcfg[m].stream_start = 0;
+      mcfg[m].target = mstat[m].generated + per_port;
+      mcfg[m].rready_pct = 100;
+    end
+    bursts_before = hstat[1].rd_bursts + hstat[0].rd_bursts;
+    run_phase("stream reads", merge_figures ? NUM_MASTER'(4'hF) : '1);
+    report_link(0, "stream reads", 1'b0);
+    report_link(1, "stream reads", 1'b0);
+    final_checks(1'b1);
+    report_transactions();
+    report_cover(1'b0);
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (merge_figures && i == 1) break;
+      figure($sformatf("flits with three whole 64 B writes %0d->%0d", i, 1 - i), share_num[i],
+             share_den[i], 95.0);
+      figure($sformatf("stream writes flit capacity used %0d->%0d", i, 1 - i), cap_num[i],
+             cap_den[i], 90.0);
+    end
+    if (merge_figures) begin
+      figure("stream reads flit capacity used 1->0 (read responses)", cstat[1].msg_slots,
+             15 * cstat[1].flits, 90.0);
+      $display("FIGURE HBM 1: %0d read bursts for %0d 64 B reads, %0d bursts crossed a boundary",
+               hstat[1].rd_bursts, NUM_PORT * per_port, hstat[1].boundary_errors);
+    end
+  endtask
+
+  // FIXED bursts mixed into random traffic
+  task automatic test_fixed(int per_port);
+    reset_both(20);
+    bring_up();
+    set_all(MODE_RANDOM, per_port);
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].fixed_pct = 15;
+    run_phase("fixed bursts", '1);
+    final_checks(1'b1);
+    report_transactions();
+    report_cover(1'b0);
+    report_link(0, "fixed bursts", 1'b0);
+    report_link(1, "fixed bursts", 1'b0);
+  endtask
+
+  // One ID per port whose class changes with every request
+  task automatic test_same_id(int per_port);
+    reset_both(20);
+    bring_up();
+    set_all(MODE_SAME_ID, per_port);
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].fixed_pct = 0;
+    run_phase("same ID, changing class", '1);
+    final_checks(1'b1);
+    report_transactions();
+    report_cover(1'b0);
+    report_link(0, "same ID", 1'b0);
+    report_link(1, "same ID", 1'b0);
+  endtask
+
+  // A write, a read and a register read in the first cycle after reset, twice
+  task automatic test_reset_first_cycle(int per_port);
+    longint release_cycle;
+    bit [31:0] id_value[NUM_INST];
+    for (int round = 0; round < 2; round++) begin
+      $display("[cycle %0d] reset round %0d", cycle, round);
+
+      // Assert reset between clock edges so that no edge sees it half applied
+      @(negedge clk);
+      #1;
+      rst_n[0] = 1'b0;
+      rst_n[1] = 1'b0;
+      wait_cycles(4);
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        mcfg[m].mode = MODE_RANDOM;
+        mcfg[m].write_pct = 100;
+        mcfg[m].narrow_pct = 0;
+        mcfg[m].target = mstat[m].generated + 1;
+        mcfg[m].go = 1'b1;
+        mstat[m].aw_first_cycle = -1;
+        mstat[m].w_first_cycle = -1;
+        mstat[m].ar_first_cycle = -1;
+      end
+      wait_cycles(2);
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        mcfg[m].write_pct = 0;
+        mcfg[m].target = mstat[m].generated + 1;
+      end
+      wait_cycles(8);
+      for (int m = 0; m < NUM_MASTER; m++)
+      if (mstat[m].queued == 0) fail($sformatf("master %0d: nothing queued before reset ends", m));
+      @(negedge clk);
+      #1;
+      release_cycle = cycle;
+      rst_n[0] = 1'b1;
+      rst_n[1] = 1'b1;
+      fork
+        g_inst[0].u_apb.read(REG_ID, id_value[0]);
+        g_inst[1].u_apb.read(REG_ID, id_value[1]);
+      join
+      wait_cycles(4);
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (id_value[i] != ID_VALUE)
+          fail($sformatf(
+               "instance %0d: ID read in the first cycle after reset gave %h", i, id_value[i]));
+        if (apb_done_cycle(i) != release_cycle + 2 || apb_waits(i) != 0)
+          fail($sformatf(
+               "instance %0d: APB read from the first cycle after reset ended at cycle %0d with %0d wait states, expected cycle %0d",
+               i,
+               apb_done_cycle(
+                   i
+               ),
+               apb_waits(
+                   i
+               ),
+               release_cycle + 2
+               ));
+      end
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        if (mstat[m].aw_first_cycle != release_cycle + 1 ||
+            mstat[m].w_first_cycle != release_cycle + 1 ||
+            mstat[m].ar_first_cycle != release_cycle + 1)
+          fail($sformatf(
+               "master %0d: first AW, W, AR accepted at cycles %0d, %0d, %0d, expected %0d",
+               m,
+               mstat[m].aw_first_cycle,
+               mstat[m].w_first_cycle,
+               mstat[m].ar_first_cycle,
+               release_cycle + 1
+               ));
+      end
+      bring_up();
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        mcfg[m].write_pct = 50;
+        mcfg[m].narrow_pct = 20;
+        mcfg[m].target = mstat[m].generated + per_port;
+      end
+      run_phase($sformatf("traffic after reset round %0d", round), '1);
+    end
+    final_checks(1'b1);
+    report_transactions();
+    $display("FIGURE reset checks: %0d ready or valid outputs seen high in reset", reset_errors);
+  endtask
+
+  initial begin
+    int latency;
+    int value;
+    rst_n[0] = 1'b1;
+    rst_n[1] = 1'b1;
+    #1;
+    rst_n[0] = 1'b0;
+    rst_n[1] = 1'b0;
+
+    void'($value$plusargs("test=%s", test_name));
+    latency = 200;
+    void'($value$plusargs("latency=%d", latency));
+    if (latency < 1 || latency > 500) begin
+      $display("%s: FAIL (latency %0d outside 1 to 500)", test_name, latency);
+      $fatal(1, "bad latency");
+    end
+    die_id[0] = 8'h11;
+    die_id[1] = 8'h22;
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m] = default_master_cfg();
+    for (int i = 0; i < NUM_INST; i++) begin
+      hcfg[i] = default_hbm_cfg();
+      ccfg[i] = default_chan_cfg();
+      ccfg[i].latency = latency;
+      if ($value$plusargs("corrupt=%d", value)) ccfg[i].corrupt_one_in = value;
+      if ($value$plusargs("drop=%d", value)) ccfg[i].drop_one_in = value;
+    end
+    crc_init();
+
+    watchdog = 200000;
+    case (test_name)
+      "uc1_random": txns = 1500;
+      "uc1_stream64": txns = 1500;
+      "review_replay_sizing": txns = 1500;
+      "review_hbm_merge": txns = 2000;
+      "fixed_burst": txns = 400;
+      "same_id_class_change": txns = 300;
+      "reset_first_cycle": txns = 200;
+      default: begin
+        $display("%s: FAIL (unknown test)", test_name);
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    void'($value$plusargs("txns=%d", txns));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    $display("%s: seed %0d, latency %0d, %0d transactions per port, watchdog %0d cycles",
+             test_name, seed_value(), latency, txns, watchdog);
+
+    case (test_name)
+      "uc1_random": test_random(latency, txns, "uc1_random");
+      "review_replay_sizing": begin
+        if (latency != 400) $display("review_replay_sizing runs at latency 400");
+        test_random(400, txns, "replay sizing L=400");
+      end
+      "uc1_stream64": test_stream(txns, 1'b0);
+      "review_hbm_merge": test_stream(txns, 1'b1);
+      "fixed_burst": test_fixed(txns);
+      "same_id_class_change": test_same_id(txns);
+      "reset_first_cycle": test_reset_first_cycle(txns);
+      default: ;
+    endcase
+    finish("");
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+dv/tb/tbl_tb_refmodel.sv
+dv/tb/tbl_tb_channel.sv
+dv/tb/tbl_tb_hbm.sv
+dv/tb/tb_models.sv

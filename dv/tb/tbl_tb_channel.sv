@@ -1,0 +1,188 @@
+// PCS and channel model
+
+module tbl_tb_channel #(
+    parameter int DIR = 0
+) (
+    input  logic          clk,
+    input  logic          tx_rst_n,
+    input  logic          tx_valid,
+    output logic          tx_ready,
+    input  logic          tx_sof,
+    input  logic [1023:0] tx_data,
+    output logic          rx_valid,
+    output logic          rx_sof,
+    output logic [1023:0] rx_data
+);
+
+  import tbl_tb_ref::*;
+
+  localparam int DEPTH = 512;
+
+  logic   [1025:0] ring                [DEPTH];
+  longint          stamp               [DEPTH];
+  bit              ring_valid          [DEPTH];
+  int              wr_ptr = 0;
+  bit     [  63:0] rng;
+
+  // Flit assembly and fault state
+  bit              have_beat0 = 1'b0;
+  bit     [1023:0] beat0;
+  bit              corrupt_flit = 1'b0;
+  bit              corrupt_beat;
+  int              corrupt_bit;
+  int              drop_left = 0;
+
+  initial begin
+    rng = rng_seed(300 + DIR);
+    for (int i = 0; i < DEPTH; i++) begin
+      ring_valid[i] = 1'b0;
+      ring[i] = '0;
+      stamp[i] = 0;
+    end
+  end
+
+  assign tx_ready = 1'b1;
+
+  function automatic int pick(int span);
+    return (span <= 1) ? 0 : int'(rng_next(rng) % 64'(span));
+  endfunction
+
+  function automatic void format_error(string msg);
+    cstat[DIR].format_errors++;
+    fail($sformatf("channel %0d: %s", DIR, msg));
+  endfunction
+
+  // Check slot 0 of a sent flit and count its slots
+  function automatic void decode(bit [2047:0] flit);
+    bit [127:0] slot0, header;
+    bit [ 2:0] kind_type;
+    bit [29:0] kinds;
+    int used, writes, s, nstrb;
+    slot0 = flit[127:0];
+    kind_type = slot0[2:0];
+    kinds = slot0[93:64];
+    cstat[DIR].all_flits++;
+    if (kind_type == 3'd1) cstat[DIR].all_data_flits++;
+    flit_cover[DIR].flit_type[kind_type]++;
+    if (kind_type == 3'd1) begin
+      for (s = 1; s < 16; s++) begin
+        header = flit[128*s+:128];
+        if (kinds[2*(s-1)+:2] == 2'd1) begin
+          flit_cover[DIR].opcode[header[1:0]]++;
+          nstrb = header[11] ? ((header[10:6] > 5'd8) ? 2 : 1) : 0;
+          if (nstrb == 1) flit_cover[DIR].strobe1++;
+          if (nstrb == 2) flit_cover[DIR].strobe2++;
+          if (s + nstrb + int'(header[10:6]) > 15) flit_cover[DIR].continued++;
+        end
+      end
+    end
+    if (!ccfg[DIR].check_format) return;
+
+    if (kind_type > 3'd4) format_error($sformatf("flit type %0d", kind_type));
+    if (slot0[127:96] != flit_crc(flit))
+      format_error(
+          $sformatf(
+          "type %0d flit sent with CRC %h, expected %h", kind_type, slot0[127:96], flit_crc(flit)));
+    if (slot0[7:6] != 0 || slot0[31:28] != 0 || slot0[63:58] != 0 || slot0[95:94] != 0)
+      format_error($sformatf("type %0d flit sets reserved slot 0 bits", kind_type));
+    if (kind_type != 3'd1 && (slot0[17:8] != 0 || kinds != 0))
+      format_error($sformatf("type %0d flit carries a sequence number or slot kinds", kind_type));
+    if ((kind_type == 3'd3 || kind_type == 3'd4) && (slot0[44:32] != 0 || slot0[57:45] != 0 ||
+                                                     slot0[27:18] != 0 || slot0[5] != 0))
+      format_error($sformatf("type %0d flit carries credit fields, an ack or a NAK", kind_type));
+    if (kind_type == 3'd2 && (slot0[32] || slot0[45]))
+      format_error("credit flit with slot 0 credit fields set");
+    if (kind_type != 3'd4 && slot0[4]) format_error("init-ack bit outside an init flit");
+
+    if (!ccfg[DIR].measure) return;
+    cstat[DIR].flits++;
+    case (kind_type)
+      3'd0: cstat[DIR].idle_flits++;
+      3'd2: cstat[DIR].credit_flits++;
+      3'd3: cstat[DIR].sync_flits++;
+      3'd4: cstat[DIR].init_flits++;
+      default: ;
+    endcase
+    if (kind_type != 3'd1) return;
+    cstat[DIR].data_flits++;
+    used   = 0;
+    writes = 0;
+    for (s = 1; s < 16; s++) if (kinds[2*(s-1)+:2] != 2'd0) used++;
+    for (s = 1; s + 4 < 16; s++) begin
+      header = flit[128*s+:128];
+      if (kinds[2*(s-1)+:2] == 2'd1 && header[1:0] == 2'd1 && header[10:6] == 5'd4 &&
+          !header[11] && kinds[2*s+:8] == 8'b10_10_10_10)
+        writes++;
+    end
+    cstat[DIR].msg_slots += longint'(used);
+    cstat[DIR].whole_writes += longint'(writes);
+    if (writes == 3) cstat[DIR].three_write_flits++;
+  endfunction
+
+  // Monitor the sent beats
+  always @(posedge clk) begin
+    // Drop a half-sent flit when the sender is reset between its beats
+    if (tx_rst_n !== 1'b1) have_beat0 = 1'b0;
+
+    if (tx_valid && tx_ready) begin
+      if (tx_sof) begin
+        if (have_beat0) format_error("start of flit before beat 1 of the previous flit");
+        have_beat0 = 1'b1;
+        beat0 = tx_data;
+      end else if (!have_beat0) begin
+        format_error("beat without start of flit and no beat 0 before it");
+      end else begin
+        have_beat0 = 1'b0;
+        decode({tx_data, beat0});
+      end
+    end
+  end
+
+  // Delay line with optional corruption and drops
+  always @(posedge clk) begin
+    logic [1023:0] data;
+    bit keep;
+    data = tx_data;
+    keep = tx_valid && tx_ready;
+    if (keep && tx_sof) begin
+      corrupt_flit = (ccfg[DIR].corrupt_one_in > 0) && (pick(ccfg[DIR].corrupt_one_in) == 0);
+      corrupt_beat = pick(2) == 1;
+      corrupt_bit  = pick(1024);
+      if (drop_left > 0) drop_left--;
+      else if (ccfg[DIR].drop_one_in > 0 && pick(ccfg[DIR].drop_one_in) == 0)
+        drop_left = ccfg[DIR].drop_burst - 1;
+      else drop_left = -1;
+      if (drop_left >= 0) cstat[DIR].dropped++;
+      else if (corrupt_flit) cstat[DIR].corrupted++;
+    end
+    if (keep && drop_left >= 0) keep = 1'b0;
+    if (keep && corrupt_flit && drop_left < 0 && corrupt_beat == !tx_sof)
+      data[corrupt_bit] = ~data[corrupt_bit];
+    ring[wr_ptr] <= {tx_sof, 1'b0, data};
+    ring_valid[wr_ptr] <= keep;
+    stamp[wr_ptr] <= cycle;
+    wr_ptr <= (wr_ptr + 1) % DEPTH;
+  end
+
+  // Read the beat sent ccfg[DIR].latency cycles ago
+  int rd_ptr;
+  always_comb begin
+    rd_ptr   = (wr_ptr + DEPTH - ccfg[DIR].latency) % DEPTH;
+    rx_valid = ring_valid[rd_ptr];
+    rx_sof   = rx_valid && ring[rd_ptr][1025];
+    rx_data  = ring[rd_ptr][1023:0];
+  end
+
+  // Check the model's own ccfg[DIR].latency
+  always @(posedge clk) begin
+    if (rx_valid && stamp[rd_ptr] + longint'(ccfg[DIR].latency) != cycle)
+      fail($sformatf(
+           "channel %0d: beat sent at cycle %0d arrived at cycle %0d, ccfg[DIR].latency %0d",
+           DIR,
+           stamp[rd_ptr],
+           cycle,
+           ccfg[DIR].latency
+           ));
+  end
+
+endmodule

@@ -1,0 +1,446 @@
+// Endpoint reference model and scoreboard
+
+package tbl_tb_ref;
+
+  localparam int NUM_INST = 2;
+  localparam int NUM_PORT = 4;
+  localparam int NUM_MASTER = NUM_INST * NUM_PORT;
+  localparam int NUM_ID = 64;
+  localparam int LINE_BYTES = 512;
+  localparam int NUM_LINES = 2048;
+
+  localparam bit [1:0] BURST_FIXED = 2'd0;
+  localparam bit [1:0] BURST_INCR = 2'd1;
+  localparam bit [1:0] BURST_WRAP = 2'd2;
+  localparam bit [1:0] RESP_OKAY = 2'd0;
+  localparam bit [1:0] RESP_SLVERR = 2'd2;
+
+  typedef struct packed {
+    bit        is_write;
+    bit        is_fixed;
+    bit [5:0]  id;
+    bit [47:0] addr;
+    bit [7:0]  len;
+    bit [2:0]  size;
+    bit [1:0]  burst;
+    bit [3:0]  qos;
+    bit [7:0]  user;
+    bit [1:0]  exp_resp;
+    bit        has_line;
+    bit [11:0] line;
+    bit [31:0] serial;
+  } txn_t;
+
+  // Requester settings, written by the test before it raises go
+  typedef struct packed {
+    int mode;
+    int target;
+    int write_pct;
+    int narrow_pct;
+    int wrap_pct;
+    int partial_pct;
+    int fixed_pct;
+    int min_bytes;
+    int max_bytes;
+    int qos_change_pct;
+    int bready_pct;
+    int rready_pct;
+    int max_outstanding;
+    int stream_start;
+    bit go;
+  } master_cfg_t;
+
+  localparam int MODE_IDLE = 0;
+  localparam int MODE_RANDOM = 1;
+  localparam int MODE_STREAM_WR = 2;
+  localparam int MODE_STREAM_RD = 3;
+  localparam int MODE_SAME_ID = 4;
+
+  // Requester progress
+  typedef struct packed {
+    int     generated;
+    int     aw_sent;
+    int     ar_sent;
+    int     w_sent;
+    longint aw_first_cycle;
+    longint w_first_cycle;
+    longint ar_first_cycle;
+    int     queued;
+    longint aw_stall;
+    longint w_stall;
+    longint ar_stall;
+  } master_stat_t;
+
+  // HBM model settings and counts
+  typedef struct packed {
+    int ready_pct;
+    int rgap_pct;
+    int min_latency;
+    int max_latency;
+  } hbm_cfg_t;
+
+  typedef struct packed {
+    int     wr_bursts;
+    int     rd_bursts;
+    longint wr_bytes;
+    longint rd_bytes;
+    int     boundary_errors;
+    int     active;
+    int     max_active;
+    int     pending;
+  } hbm_stat_t;
+
+  // Channel settings and the counts of flits sent while measure is set
+  typedef struct packed {
+    int latency;
+    int corrupt_one_in;
+    int drop_one_in;
+    int drop_burst;
+    bit measure;
+    bit check_format;
+  } chan_cfg_t;
+
+  typedef struct packed {
+    longint flits;
+    longint data_flits;
+    longint idle_flits;
+    longint credit_flits;
+    longint sync_flits;
+    longint init_flits;
+    longint msg_slots;
+    longint three_write_flits;
+    longint whole_writes;
+    longint all_flits;
+    longint all_data_flits;
+    int     corrupted;
+    int     dropped;
+    int     format_errors;
+  } chan_stat_t;
+
+  master_cfg_t mcfg[NUM_MASTER];
+  master_stat_t mstat[NUM_MASTER];
+  hbm_cfg_t hcfg[NUM_INST];
+  hbm_stat_t hstat[NUM_INST];
+  chan_cfg_t ccfg[NUM_INST];
+  chan_stat_t cstat[NUM_INST];
+
+  function automatic master_cfg_t default_master_cfg();
+    master_cfg_t c;
+    c = '0;
+    c.mode = MODE_IDLE;
+    c.write_pct = 50;
+    c.narrow_pct = 20;
+    c.wrap_pct = 20;
+    c.partial_pct = 10;
+    c.min_bytes = 64;
+    c.max_bytes = 256;
+    c.qos_change_pct = 5;
+    c.bready_pct = 80;
+    c.rready_pct = 80;
+    c.max_outstanding = 1024;
+    return c;
+  endfunction
+
+  function automatic hbm_cfg_t default_hbm_cfg();
+    hbm_cfg_t c;
+    c.ready_pct = 90;
+    c.rgap_pct = 5;
+    c.min_latency = 20;
+    c.max_latency = 120;
+    return c;
+  endfunction
+
+  function automatic chan_cfg_t default_chan_cfg();
+    chan_cfg_t c;
+    c.latency = 200;
+    c.corrupt_one_in = 0;
+    c.drop_one_in = 0;
+    c.drop_burst = 8;
+    c.measure = 1'b0;
+    c.check_format = 1'b1;
+    return c;
+  endfunction
+
+  // Run state shared by the models
+  int errors = 0;
+  string first_message = "";
+  int max_printed = 40;
+  longint cycle = 0;
+  bit [7:0] die_id[NUM_INST];
+
+  // Expected memory of each instance's HBM, one 64 B line per entry
+  bit [511:0] exp_mem[bit [42:0]];
+
+  // Outstanding transactions per (master, ID) in request order
+  txn_t rd_pend[NUM_MASTER * NUM_ID][$];
+  txn_t wr_pend[NUM_MASTER * NUM_ID][$];
+  int rd_beat[NUM_MASTER * NUM_ID];
+  bit line_busy[NUM_MASTER * NUM_LINES];
+  int outstanding[NUM_MASTER];
+
+  // Cover counts
+  typedef struct packed {
+    longint wrap;
+    longint narrow;
+    longint partial;
+    longint fixed;
+    longint class_change;
+  } req_cover_t;
+
+  typedef struct packed {
+    bit [3:0][63:0] opcode;
+    longint strobe1;
+    longint strobe2;
+    longint continued;
+    bit [7:0][63:0] flit_type;
+  } flit_cover_t;
+
+  req_cover_t req_cover;
+  flit_cover_t flit_cover[NUM_INST];
+
+  // Completion counts
+  int rd_done[NUM_MASTER];
+  int wr_done[NUM_MASTER];
+  int fixed_done[NUM_MASTER];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors == 1) first_message = msg;
+    if (errors <= max_printed) $display("ERROR [cycle %0d]: %s", cycle, msg);
+    if (errors == max_printed) $display("ERROR: further errors are counted, not printed");
+  endfunction
+
+  // Step a xorshift64* generator
+  function automatic bit [63:0] rng_next(ref bit [63:0] state);
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  // Seed a stream from +seed so that no model depends on initial block order
+  function automatic longint seed_value();
+    longint value;
+    if (!$value$plusargs("seed=%d", value)) value = 1;
+    return value;
+  endfunction
+
+  function automatic bit [63:0] rng_seed(int stream);
+    bit [63:0] state;
+    state = (64'(seed_value()) + 64'h9E37_79B9_7F4A_7C15 * 64'(stream + 1)) | 64'h1;
+    for (int i = 0; i < 4; i++) void'(rng_next(state));
+    return state;
+  endfunction
+
+  // Address map: master m owns 1 MB at (m+1) << 24, FIXED bursts go 8 MB above it
+  function automatic bit [47:0] region_base(int m);
+    return 48'(m + 1) << 24;
+  endfunction
+
+  function automatic bit [47:0] fixed_base(int m);
+    return region_base(m) + 48'h80_0000;
+  endfunction
+
+  function automatic int region_owner(bit [47:0] addr);
+    int m;
+    m = int'(addr[47:24]) - 1;
+    if (m < 0 || m >= NUM_MASTER) return -1;
+    if (addr[23:20] != 4'h0) return -1;
+    return m;
+  endfunction
+
+  function automatic bit in_fixed_region(bit [47:0] addr);
+    int m;
+    m = int'(addr[47:24]) - 1;
+    return (m >= 0 && m < NUM_MASTER && addr[23] == 1'b1);
+  endfunction
+
+  // Contents of a line never written: a function of instance and address
+  function automatic bit [511:0] pattern_line(int inst, bit [41:0] line);
+    bit [511:0] value;
+    for (int w = 0; w < 8; w++)
+    value[64*w+:64] = {4'hA, 4'(inst), 3'(w), 11'h35B, line} ^ {line[20:0], 43'h0};
+    return value;
+  endfunction
+
+  function automatic bit [42:0] mem_key(int inst, bit [47:0] addr);
+    return {1'(inst), addr[47:6]};
+  endfunction
+
+  function automatic bit [511:0] exp_line(int inst, bit [47:0] addr);
+    bit [42:0] key;
+    key = mem_key(inst, addr);
+    if (exp_mem.exists(key)) return exp_mem[key];
+    return pattern_line(inst, addr[47:6]);
+  endfunction
+
+  function automatic void exp_write(int inst, bit [47:0] addr, bit [511:0] data, bit [63:0] strb);
+    bit [511:0] line;
+    line = exp_line(inst, addr);
+    for (int b = 0; b < 64; b++) if (strb[b]) line[8*b+:8] = data[8*b+:8];
+    exp_mem[mem_key(inst, addr)] = line;
+  endfunction
+
+  // Beat address of an AXI burst
+  function automatic bit [47:0] beat_addr(bit [47:0] addr, bit [7:0] len, bit [2:0] size,
+                                          bit [1:0] burst, int n);
+    bit [47:0] bytes, aligned, total, lower;
+    bytes   = 48'd1 << size;
+    aligned = addr & ~(bytes - 1);
+    case (burst)
+      BURST_FIXED: return addr;
+      BURST_WRAP: begin
+        total = bytes * (48'(len) + 1);
+        lower = addr & ~(total - 1);
+        return lower + ((addr - lower + 48'(n) * bytes) & (total - 1));
+      end
+      default: return (n == 0) ? addr : aligned + 48'(n) * bytes;
+    endcase
+  endfunction
+
+  function automatic bit [63:0] lane_mask(bit [47:0] addr, bit [2:0] size);
+    bit [63:0] ones;
+    ones = (size >= 3'd6) ? {64{1'b1}} : ((64'd1 << (64'd1 << size)) - 64'd1);
+    return ones << {addr[5:0] & ~((6'd1 << size) - 6'd1)};
+  endfunction
+
+  function automatic int peer(int inst);
+    return 1 - inst;
+  endfunction
+
+  // Register a request in its ID's order queue
+  function automatic void add_request(int m, txn_t t);
+    int k;
+    k = m * NUM_ID + int'(t.id);
+    if (t.is_write) wr_pend[k].push_back(t);
+    else rd_pend[k].push_back(t);
+    if (t.has_line) line_busy[m*NUM_LINES+int'(t.line)] = 1'b1;
+    outstanding[m]++;
+  endfunction
+
+  function automatic void retire(int m, txn_t t);
+    if (t.has_line) line_busy[m*NUM_LINES+int'(t.line)] = 1'b0;
+    outstanding[m]--;
+    if (t.is_fixed) fixed_done[m]++;
+    else if (t.is_write) wr_done[m]++;
+    else rd_done[m]++;
+  endfunction
+
+  // Check a write response against the oldest write of its ID
+  function automatic void check_b(int m, bit [5:0] id, bit [1:0] resp);
+    int   k;
+    txn_t t;
+    k = m * NUM_ID + int'(id);
+    if (wr_pend[k].size() == 0) begin
+      fail($sformatf("master %0d: B with ID %0d and no write outstanding", m, id));
+      return;
+    end
+    t = wr_pend[k].pop_front();
+    if (resp != t.exp_resp)
+      fail($sformatf(
+           "master %0d: write %0d (ID %0d addr %h burst %0d) BRESP %0d, expected %0d",
+           m,
+           t.serial,
+           id,
+           t.addr,
+           t.burst,
+           resp,
+           t.exp_resp
+           ));
+    retire(m, t);
+  endfunction
+
+  // Check one read beat against the peer's expected memory
+  function automatic void check_r(int m, bit [5:0] id, bit [511:0] data, bit [1:0] resp, bit last);
+    int k, n, bad;
+    txn_t         t;
+    bit   [ 47:0] a;
+    bit   [ 63:0] mask;
+    bit   [511:0] exp;
+    k = m * NUM_ID + int'(id);
+    if (rd_pend[k].size() == 0) begin
+      fail($sformatf("master %0d: R with ID %0d and no read outstanding", m, id));
+      return;
+    end
+    t = rd_pend[k][0];
+    n = rd_beat[k];
+    if (resp != t.exp_resp)
+      fail($sformatf(
+           "master %0d: read %0d (ID %0d addr %h) beat %0d RRESP %0d, expected %0d",
+           m,
+           t.serial,
+           id,
+           t.addr,
+           n,
+           resp,
+           t.exp_resp
+           ));
+    if (last != (n == int'(t.len)))
+      fail($sformatf(
+           "master %0d: read %0d (ID %0d addr %h len %0d) RLAST %0d on beat %0d",
+           m,
+           t.serial,
+           id,
+           t.addr,
+           t.len,
+           last,
+           n
+           ));
+    a    = beat_addr(t.addr, t.len, t.size, t.burst, n);
+    mask = lane_mask(a, t.size);
+    exp  = t.is_fixed ? '0 : exp_line(peer(m / NUM_PORT), a);
+    bad  = 0;
+    for (int b = 0; b < 64; b++) if (mask[b] && data[8*b+:8] != exp[8*b+:8]) bad++;
+    if (bad != 0)
+      fail($sformatf(
+           "master %0d: read %0d (ID %0d addr %h) beat %0d at %h: %0d bytes differ",
+           m,
+           t.serial,
+           id,
+           t.addr,
+           n,
+           a,
+           bad
+           ));
+    if (last || n == int'(t.len)) begin
+      void'(rd_pend[k].pop_front());
+      rd_beat[k] = 0;
+      retire(m, t);
+    end else begin
+      rd_beat[k] = n + 1;
+    end
+  endfunction
+
+  function automatic int total_outstanding();
+    int sum = 0;
+    for (int m = 0; m < NUM_MASTER; m++) sum += outstanding[m];
+    return sum;
+  endfunction
+
+  // CRC-32 as zlib computes it, over a flit with its CRC bytes zero
+  bit [31:0] crc_table[256];
+  bit crc_table_ready = 1'b0;
+
+  function automatic void crc_init();
+    bit [31:0] c;
+    for (int i = 0; i < 256; i++) begin
+      c = 32'(i);
+      for (int j = 0; j < 8; j++) c = c[0] ? (c >> 1) ^ 32'hEDB8_8320 : (c >> 1);
+      crc_table[i] = c;
+    end
+    crc_table_ready = 1'b1;
+  endfunction
+
+  function automatic bit [31:0] flit_crc(bit [2047:0] flit);
+    bit [31:0] c;
+    bit [ 7:0] b;
+    if (!crc_table_ready) crc_init();
+    c = 32'hFFFF_FFFF;
+    for (int i = 0; i < 256; i++) begin
+      b = (i >= 12 && i < 16) ? 8'h00 : flit[8*i+:8];
+      c = crc_table[(c^32'(b))&32'hFF] ^ (c >> 8);
+    end
+    return c ^ 32'hFFFF_FFFF;
+  endfunction
+
+endpackage
