@@ -1,0 +1,118 @@
+// Replay engine checker
+
+module tbl_replay_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire cm_store_valid,
+    input wire cm_store_beat,
+    input wire cm_replay_take,
+    input wire rp_space,
+    input wire rp_replay_valid,
+    input wire [9:0] rp_replay_seq,
+    input wire [2047:0] rp_replay_data,
+    input wire rp_replay_active,
+    input wire [9:0] rp_oldest_q,
+    input wire [9:0] rp_next_q,
+    input wire [9:0] rp_rd_seq_q,
+    input wire pf_restart,
+    input wire read_beat0,
+    input wire read_beat1,
+    input wire ev_replay,
+    input wire ev_timeout,
+    input wire rp_link_fail
+);
+
+  // Count failures, so a testbench can fold them into its own result
+  int failures = 0;
+
+  task automatic fail(input string name);
+    failures++;
+    $error("%m: %s", name);
+  endtask
+
+  wire [9:0] unacked = rp_next_q - rp_oldest_q;
+  wire [9:0] rd_offset = rp_rd_seq_q - rp_oldest_q;
+  wire [9:0] replay_offset = rp_replay_seq - rp_oldest_q;
+
+  // Occupancy and sequence window
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) unacked <= 10'd512)
+  else fail("a_occupancy");
+  a_space :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_space == (unacked < 10'd512))
+  else fail("a_space");
+  a_read_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_replay_active |-> rd_offset <= unacked)
+  else fail("a_read_in_window");
+  a_replay_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_replay_valid |-> rp_replay_active && replay_offset < unacked)
+  else fail("a_replay_in_window");
+
+  // Prefetched flit held until taken or restarted
+  wire [2057:0] replay_offer = {rp_replay_seq, rp_replay_data};
+
+  a_replay_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_replay_valid && !cm_replay_take && !pf_restart && !lc_flush |=>
+      rp_replay_valid && $stable(
+      replay_offer
+  ))
+  else fail("a_replay_hold");
+  a_replay_stored_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_replay_valid |-> rp_replay_data[17:8] == rp_replay_seq && rp_replay_data[2:0] == 3'd1)
+  else fail("a_replay_stored_seq");
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay_take |-> rp_replay_valid)
+  else fail("a_take_valid");
+
+  // One RAM access a cycle, and no new flit stored during a replay
+  a_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((cm_store_valid && !lc_flush) && (read_beat0 || read_beat1)))
+  else fail("a_port");
+  a_no_store_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_store_valid && !cm_store_beat |-> !$past(
+      rp_replay_active
+  ))
+  else fail("a_no_store_in_replay");
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_store_valid && !cm_store_beat && !lc_flush |-> unacked < 10'd512)
+  else fail("a_store_room");
+
+  // Events are single-cycle pulses
+  a_fail_is_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_link_fail |-> ev_timeout && !ev_replay)
+  else fail("a_fail_is_timeout");
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_flush |=> unacked == 10'd0 && !rp_replay_active && !rp_replay_valid)
+  else fail("a_flush_empties");
+
+endmodule
+
+bind tbl_replay tbl_replay_chk u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lc_flush        (lc_flush),
+    .cm_store_valid  (cm_store_valid),
+    .cm_store_beat   (cm_store_beat),
+    .cm_replay_take  (cm_replay_take),
+    .rp_space        (rp_space),
+    .rp_replay_valid (rp_replay_valid),
+    .rp_replay_seq   (rp_replay_seq),
+    .rp_replay_data  (rp_replay_data),
+    .rp_replay_active(rp_replay_active),
+    .rp_oldest_q     (rp_oldest_q),
+    .rp_next_q       (rp_next_q),
+    .rp_rd_seq_q     (rp_rd_seq_q),
+    .pf_restart      (pf_restart),
+    .read_beat0      (read_beat0),
+    .read_beat1      (read_beat1),
+    .ev_replay       (ev_replay),
+    .ev_timeout      (ev_timeout),
+    .rp_link_fail    (rp_link_fail)
+);
