@@ -1,6 +1,7 @@
 # Tablas-SUL build and test
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILDS := tbl_endpoint
 RAM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
