@@ -1,0 +1,234 @@
+Microarchitecture
+=================
+
+This page describes how the block is built inside: the units, their pipelines
+and storage, and the interfaces between them. What is seen at the ports is
+specified in ``interface.rst``. Every unit runs on ``clk`` and is reset by
+``rst_n``. The shared widths, field positions and reset values are the
+localparams of ``rtl/include/tbl_defs.vh`` and ``rtl/include/tbl_regs.vh``.
+
+Units
+-----
+
+=========================  ==============================================================
+Module                     Contents
+=========================  ==============================================================
+``tbl_link``               the link layer shared by both builds
+``tbl_tx_packer``          source queues (``tbl_tx_srcq``), arbiter (``tbl_tx_arb``) and
+                           slot aligner (``tbl_tx_align``)
+``tbl_tx_commit``          flit choice, slot 0, CRC pipeline, PCS output
+``tbl_replay``             512-flit replay buffer, acks, NAK, timeout, go-back-N
+``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
+``tbl_rx_unpack``          slot VCs and message boundaries across flits
+``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_gather``,
+                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_free``, ``tbl_rxbuf_occ``)
+``tbl_credit_ret``         freed and reported counts, batching, credit and sync flits
+``tbl_credit_trk``         consumed and returned counts at the sender
+``tbl_link_ctrl``          initialization, quiet period, epochs, peer reset
+``tbl_axi_out``            four AXI subordinate ports (``tbl_axi_out_port`` and its
+                           splitters and trackers) and the response consumer
+``tbl_axi_in``             HBM manager: fetch, parse and merge, issue, transaction table,
+                           response staging
+``tbl_apb_regs``           register file, counters and interrupts
+``tbl_sw_egress``          switch build: one per VC, rows to message beats
+``tbl_ram_sp``             single-port RAM wrapper over the ASAP7 fakeram macros
+``tbl_crc32_step``         CRC-32 of one beat, each bit a parity over a constant mask
+=========================  ==============================================================
+
+Transmit path
+-------------
+
+A bridge writes each message into its source queue as rows of eight slots. The
+first row starts with the header, every row but the last is full, and the last
+row is marked. A message becomes eligible once its last row is in the queue.
+The endpoint has 20 sources: source 4p+c is AXI port p in class c on request
+VC c, and sources 16 to 19 carry the inbound bridge's responses on VCs 4 to 7.
+The switch build has one source per VC.
+
+The arbiter works from registered credit levels. For the two oldest messages
+of every source it keeps one bit per pool and cap that says whether the pool
+still covers the message after k more grants of 19 slots, taken from the
+tracker's view minus the grants it has not seen yet. The pick is a find-first
+over eight priority tiers built from these bits and the signs of the deficit
+counters, so it runs from registers to a find-first to registers. Up to two
+messages are granted per cycle, and both debit the tracker in the grant cycle.
+A second grant on one pool needs room for both at their largest size.
+
+Deficits are kept per VC and per port within a request VC. A weight w gives a
+quantum of 16w slots. A message is charged its slots, and a read request its
+response size (one slot plus its response data). Deficits may go negative and
+are clamped at -256 slots.
+
+The aligner fetches up to two granted rows per cycle, writes the pool bit into
+the header, places the slots at the fill point of the open flit, and hands the
+flit to the commit stage when it is full or when nothing has been eligible for
+``TBL_CLOSE_WAIT`` cycles.
+
+The commit stage builds one flit per two beats from registered inputs only. In
+the commit cycle it picks the flit type, builds slot 0, draws the credit
+fields, takes the packer's or replay engine's flit and writes one of three flit
+entries. The next two cycles run the CRC over beat 0 and beat 1, and beat 0,
+now holding the CRC, then leaves before beat 1. New data flits are written into
+the replay buffer beat by beat as they are committed.
+
+=================================  =========================
+Step                               Cycles
+=================================  =========================
+source row to flit at the packer   5 or more
+packer flit to first PCS beat      4 (5 when no commit slot)
+NAK received to first replay beat  7
+=================================  =========================
+
+Receive path
+------------
+
+The checker registers each PCS beat, holds beat 0, and folds each beat into
+its own CRC instance. A beat with the start-of-flit bit restarts the flit. The
+next stage decodes slot 0, checks the sequence number, merges the credit
+fields of slot 0 and of a credit flit into 16 lanes, and registers every
+result, three cycles after beat 1. The unpacker follows in two more stages per
+beat and gives each slot its VC, its pool and the start and end of its message.
+
+Receive buffer
+--------------
+
+The receive buffer (``tbl_rxbuf``) stores the payload slots of accepted data
+flits until a consumer reads them. Each VC keeps a linked list of 8-slot rows.
+Incoming slots are first gathered in a tail row per VC, held in flops. A full
+row moves to an 8-entry row-write queue and from there to one of four
+single-port banks of 256 rows of 1,024 bits. Each bank keeps its own free list
+and the successor pointers of its own rows.
+
+Writing slots
+~~~~~~~~~~~~~
+
+Every beat with ``up_valid`` set appends its valid slots, in slot order, to the
+slot stream of the VC named in ``up_slot_vc``. The buffer has no ready signal,
+so the sender's credits must cover every slot. A slot written in cycle t can be
+requested from cycle t+1. ``up_slot_som`` and ``up_slot_eom`` are not used.
+
+Slot i of a VC's stream (counted from the last flush or reset) is kept at
+position i mod 8 of its row, and every response returns the row in place.
+
+Reading slots
+~~~~~~~~~~~~~
+
+Consumer group g may read only its own VCs: VCs 4g to 4g+3 when NCONS is 2,
+and VC g when NCONS is 8. The buffer uses only the low bits of ``cn_req_vc``
+that select a VC inside the group.
+
+``rb_vc_avail[v]`` is registered. In cycle t it is set exactly when VC v holds
+a slot that was written before cycle t and was not taken by a request accepted
+before cycle t. A request should only be raised for a VC whose bit is set, and
+it must be held with a stable VC until ``cn_req_ready`` is set.
+
+A request accepted in cycle t is answered in cycle t+2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``rb_rsp_vc``
+     - the VC of the request
+   * - ``rb_rsp_first``
+     - i mod 8, where i is the stream index of the first slot not yet taken
+   * - ``rb_rsp_count``
+     - min(8 - first, slots written before cycle t and not yet taken), at least 1
+   * - ``rb_rsp_row``
+     - the row with the returned slots at positions first to first + count - 1;
+       other positions hold no defined value
+
+``cn_req_ready`` is combinational and depends on every group's request. It is
+low while the VC has no slot to give, while the VC's next row waits in the
+row-write queue, while another group is granted the same bank (round robin per
+bank), and while the bank is taken by a row write. Each group can be answered
+once per cycle.
+
+Freeing slots and pool occupancy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a consumer has read whole messages it returns their slots with
+``cn_free_valid``, ``cn_free_vc``, ``cn_free_pool`` and ``cn_free_cnt``. One report may carry the
+slots of several whole messages of one (VC, pool), up to 31 slots.
+Occupancy is counted per (VC, pool): slots are charged to the pool given in
+``up_slot_pool`` and released by the frees. ``ev_overflow`` is a one-cycle
+pulse in cycle t+3 for a beat in cycle t that adds slots to a pool that is then
+over its size: more than 64 slots in the reserved pool of that VC, or more than
+7,552 slots in the shared pools of all VCs together. Frees of cycle t are
+applied together with the beat of cycle t. An overflow is a protocol error of
+the sender and is only reported.
+
+Row writes and banks
+~~~~~~~~~~~~~~~~~~~~
+
+A full tail row enters the row-write queue in the cycle after its last slot
+arrives, and one queued row can be written per cycle. The row normally waits
+for a bank that no consumer reads in that cycle and takes the first such bank
+with a free row after the bank written last. With Q rows queued and S slots in
+the tail rows, the row is written ahead of the readers once 8Q + S >= 64: it
+takes the next bank with a free row and that bank's reader waits one cycle.
+Because one beat adds at most one row to Q + S / 8, the queue never holds more
+than 8 rows, also when all four banks are read back to back (which happens when
+stalled streams are released in the switch build).
+
+Flush and reset
+~~~~~~~~~~~~~~~
+
+``lc_flush`` empties the buffer in the cycle it is set: the beat and the frees
+of that cycle are dropped, and every count restarts from zero. A request
+accepted in that cycle is still answered, with the data it took. While
+``rst_n`` is low every output is 0.
+
+Figures
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Request to response
+     - 2 cycles
+   * - Beat to ``rb_vc_avail``
+     - 1 cycle
+   * - Beat to ``ev_overflow``
+     - 3 cycles
+   * - Rows
+     - 1,024 (4 banks of 256)
+   * - Row-write queue
+     - 8 rows
+
+Credits
+-------
+
+The credit return unit keeps per (VC, pool) a freed count and a reported
+count. Frees are registered, pending counts become due by threshold or timer,
+and the two oldest due pairs are chosen by a comparison matrix of registered
+ages. A credit flit is made due when more than four pairs are due, and it then
+carries every pending pair. Sync flits are due every ``SYNC_INTERVAL`` flits,
+not counting sync and init flits, and set every reported count to the value
+they carry.
+
+The tracker registers the credit information of each good flit for one cycle
+and applies it in flit order. It keeps per pair the returned count and the
+outstanding count, so the sync accept rule needs no stored consumed count. Its
+outputs are registered from next-state values. The shared pool is a running
+count, which lags returns by two more cycles than the per-VC outputs but never
+lags debits.
+
+Storage
+-------
+
+=============================  =====================================  ==============
+Storage                        Organization                           Kind
+=============================  =====================================  ==============
+replay buffer                  1,024 x 1,024 bits                     16 macros
+receive buffer                 4 banks of 256 x 1,024 bits            16 macros
+read-data buffers              4 ports x 4 banks of 256 x 512 bits    32 macros
+response staging               4 banks of 64 x 1,024 bits             16 macros
+inbound descriptors            256 x 512 bits                         2 macros
+source queues                  20 x 10 rows of 1,024 bits             flops
+receive tail rows              8 rows of 1,024 bits                   flops
+write trackers                 4 x 1,024 pieces                       flops
+=============================  =====================================  ==============
