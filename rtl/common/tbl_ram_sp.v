@@ -35,7 +35,12 @@ module tbl_ram_sp #(
     end else begin : g_macro
       wire [PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
       wire [PAD_W*ROWS-1:0] rd_all;
-      wire [MACRO_AW-1:0] row_addr = addr[MACRO_AW-1:0];
+      wire [MACRO_AW-1:0] row_addr;
+      if (AW >= MACRO_AW) begin : g_addr
+        assign row_addr = addr[MACRO_AW-1:0];
+      end else begin : g_addr_short
+        assign row_addr = {{(MACRO_AW - AW) {1'b0}}, addr};
+      end
       wire [SEL_W-1:0] row_sel;
       reg [SEL_W-1:0] row_sel_q;
       if (ROWS > 1) begin : g_sel
@@ -84,6 +89,11 @@ module tbl_ram_sp #(
         assign rd_sel = rd_all;
       end
       assign rdata = rd_sel[WIDTH-1:0];
+
+      // Pad columns past the width are written as zero and never read
+      if (PAD_W > WIDTH) begin : g_pad
+        wire unused_pad = ^rd_sel[PAD_W-1:WIDTH];
+      end
     end
   endgenerate
 
