@@ -98,6 +98,9 @@ module tbl_switch_port (
   wire [7:0] unused_die_id = cfg_die_id;
   wire [7:0] unused_sop = sw_tx_sop;
 
+  // Each egress stream serves one VC and needs no VC from the response
+  wire [NCONS*3-1:0] unused_rsp_vc = rb_rsp_vc;
+
   tbl_link #(
       .NSRC    (NSRC),
       .NCONS   (NCONS),
