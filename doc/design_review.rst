@@ -46,7 +46,7 @@ First review
      - Eligibility from registered state minus the grants in flight, debit in
        the grant cycle, and two grants on one pool or cap only when the
        registered credit covers both at their largest size.
-     - ``tx_packer`` unit test (directed contention case), receive buffer
+     - ``tx_packer`` (directed contention case), receive buffer
        overflow assertion, ``tbl_credit_pipe`` model
    * - 4
      - A half-range modular compare rejects every sync once a VC has more than
@@ -54,7 +54,7 @@ First review
        restored.
      - high
      - A sync value S is accepted when (S - R) mod 8192 <= (C - R) mod 8192.
-     - ``credit`` unit test (above half range), ``tbl_link_msgs`` model
+     - ``credit`` (above half range), ``tbl_link_msgs`` model
    * - 5
      - A sync flit that also carries a delta, or a sync right behind a credit
        flit whose updates are still being applied, over-credits the sender by up
@@ -64,7 +64,7 @@ First review
      - Sync and init flits carry no slot-0 credit fields, a credit flit's
        updates come from one selection, and the tracker applies credit
        information in flit order.
-     - ``credit`` unit test (sync while deltas pend, sync after a credit flit),
+     - ``credit`` (sync while deltas pend, sync after a credit flit),
        ``tbl_link_msgs`` model
    * - 6
      - After one side is reset under traffic, the old peer's flits still in the
@@ -72,7 +72,7 @@ First review
      - high
      - A side that initializes ignores every flit until the peer's init, and
        counters restart at init. Init flits carry no credit fields.
-     - ``tbl_link_msgs`` model, ``rx`` unit test (link control); reset under
+     - ``tbl_link_msgs`` model, ``rx_unit`` (link control); reset under
        traffic at the top level is not built yet
    * - 7
      - Init-ack flits still in the channel reach a side that has just come up,
@@ -82,7 +82,7 @@ First review
      - Only an init flit with init-ack clear means a peer reset, init-ack flits
        are ignored while up, and a side comes up on any good flit with the
        link-up bit set.
-     - ``tbl_link_msgs`` model, ``rx`` unit test (link control)
+     - ``tbl_link_msgs`` model, ``rx_unit`` (link control)
    * - 8
      - A reset between beat 0 and beat 1 of a flit, or one that ends on an odd
        cycle, leaves the receiver pairing beats one off, so every flit fails its
@@ -90,7 +90,7 @@ First review
      - high
      - A start-of-flit bit on every PCS beat. The receiver aligns on it and drops
        a half-assembled flit.
-     - ``rx`` unit test (mid-flit restart)
+     - ``rx_unit`` (mid-flit restart)
    * - 9
      - Eight 1-slot messages on eight VCs whose tail rows hold 7 slots fill
        eight rows in one beat. With one tail row per VC and four single-port
@@ -98,7 +98,7 @@ First review
      - high
      - A row-write queue of 8 rows, free lists per bank, writes to banks that no
        consumer reads, and an assertion that the queue never overflows.
-     - ``rxbuf`` unit test (directed pattern under consumer reads)
+     - ``rxbuf`` (directed pattern under consumer reads)
    * - 10
      - With 256 tags per port for every transfer and 32 KB of read data per
        port, 256-byte reads reach 512 in flight and 64-byte writes at 90% of the
@@ -147,7 +147,7 @@ Second review
      - high
      - Source and destination dies and a tag in every request and response.
        Write responses are matched by their 10-bit write tag.
-     - ``axi_out`` unit test (write responses out of order)
+     - ``axi_out`` (write responses out of order)
    * - R2
      - A side reset shortly after the link came up takes the peer's init-ack
        flits still in the channel, comes up at once, and accepts the old
@@ -155,7 +155,7 @@ Second review
      - high
      - After every reset or restart a side ignores all received flits for a
        quiet period longer than the round trip (``INIT_QUIET``).
-     - ``rx`` unit test (stale init-ack after reset), ``tbl_link_msgs`` model
+     - ``rx_unit`` (stale init-ack after reset), ``link_init_pair``, ``tbl_link_msgs`` model
    * - R3
      - In the switch build, consumers released together read all four banks
        every cycle, so the row-write queue finds no free bank, fills, and an
@@ -163,7 +163,7 @@ Second review
      - high
      - A waiting row write takes priority on one bank with a free row, and that
        bank's consumer waits for the cycle.
-     - ``rxbuf`` unit test (released streams)
+     - ``rxbuf`` (released streams)
    * - R4
      - With acks starting at zero and freeing every flit up to the acked number,
        a corrupted first data flit is freed before it arrives and the link fails
@@ -171,13 +171,13 @@ Second review
      - high
      - The ack is the next expected sequence number, starting at 0, and frees
        only the flits before it.
-     - ``replay`` unit test (first data flit lost), ``tbl_link_msgs`` model
+     - ``replay`` (first data flit lost), ``tbl_link_msgs`` model
    * - R5
      - Merging contiguous requests across an aligned 256-byte block makes HBM
        bursts that cross a 4 KB boundary, which AXI4 forbids.
      - medium
      - Merge only requests that lie in one aligned 256-byte block.
-     - ``axi_in`` unit test, ``review_hbm_merge`` (4 KB check in the HBM model)
+     - ``axi_in``, ``review_hbm_merge`` (4 KB check in the HBM model)
    * - R6
      - Saturated 256-byte reads from four ports with weights 1:1:2:4 each get 25%
        of the bytes, because one-slot requests never compete at the weighted

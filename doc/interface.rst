@@ -559,7 +559,7 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                                                                  earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
 pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
-malformed header or slot kinds  receiver resynchronizes at the next header      ``CNT_PROTOCOL``, IRQ bit 5
+malformed header or slot kinds  receiver resynchronizes at the next header       ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================

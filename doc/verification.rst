@@ -72,27 +72,40 @@ Test                       Scenario
 Unit tests
 ----------
 
-===============  ===================================================================
-Test             What it checks
-===============  ===================================================================
-``crc_vectors``  the CRC of both beats against vectors from Python ``zlib.crc32``
-``tx_packer``    every message once, intact and in source order; kinds and pool bits;
-                 no pool or cap exceeded, including two grants on one pool; packing
-                 of streamed 64-byte writes; weighted shares
-``replay``       flit choice order, slot 0, CRC, go-back-N on NAK and timeout, retry
-                 limit, first data flit lost after initialization
-``rx``           alignment on the start-of-flit bit, CRC errors, duplicates, one NAK
-                 per gap, credit and sync forwarding, message boundaries, link
-                 initialization with quiet period, peer reset and stale init-ack
-``credit``       credit return and tracker through a lossy channel, exact view at
-                 sync, the accept rule above half range, sync behind a credit flit
-``rxbuf``        per-VC order, occupancy and overflow, the eight-rows-in-one-beat
-                 pattern, streams released together, flush
-``axi_out``      splitting, tags, read data order per ID, write responses out of
-                 order, FIXED, flush
-``axi_in``       merging within a 256-byte block, class limits, staging, responses
-``apb_regs``     reset values, access types, W1C, every interrupt source, counters
-===============  ===================================================================
+====================  =============================================================
+Test                  What it checks
+====================  =============================================================
+``crc_vectors``       the CRC of both beats against vectors from Python
+                      ``zlib.crc32``
+``tb_models``         the testbench's own CRC, channel latency, corruption and
+                      drops, and the HBM model's data and per-ID order
+``tx_packer``         every message once, intact and in source order; kinds and
+                      pool bits; no pool or cap exceeded, including two grants on
+                      one pool; packing of streamed 64-byte writes; weighted shares
+``tx_packer_switch``  the same in the switch build, with one source per VC
+``replay``            flit choice order, slot 0, CRC, go-back-N on NAK and timeout,
+                      retry limit, first data flit lost after initialization
+``rx_unit``           alignment on the start-of-flit bit, CRC errors, duplicates,
+                      one NAK per gap, credit and sync forwarding, message
+                      boundaries, link initialization with quiet period, peer reset
+                      and stale init-ack
+``link_init_pair``    two link controls and receive checkers through a channel,
+                      randomly reset, restarted or failed; each session pairs with
+                      exactly one peer epoch and recovers in bounded time
+``credit``            credit return and tracker through a lossy channel, exact view
+                      at sync, the accept rule above half range, sync behind a
+                      credit flit, counter wrap during loss bursts
+``rxbuf``             per-VC order, occupancy and overflow, the eight-rows-in-one-
+                      beat pattern, streams released together, flush, in both
+                      consumer configurations
+``axi_out``           splitting, tags, read data order per ID, write responses out
+                      of order, FIXED, flush, a port holding RREADY low
+``axi_out_drain``     response rows drained at one row per cycle
+``axi_in``            merging within a 256-byte block, class limits, staging,
+                      responses, flush
+``apb_regs``          reset values, access types, W1C, every interrupt source,
+                      counters
+====================  =============================================================
 
 Corner cases
 ------------
