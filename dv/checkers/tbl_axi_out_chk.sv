@@ -226,7 +226,7 @@ module tbl_axi_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cn_req_valid |-> cn_req_vc[2]);
   a_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cn_free_valid |-> cn_free_vc[2] && cn_free_cnt >= 5'd1 && cn_free_cnt <= 5'd19);
+      cn_free_valid |-> cn_free_vc[2] && cn_free_cnt != 5'd0);
 
 endmodule
 
@@ -268,4 +268,74 @@ bind tbl_axi_out tbl_axi_out_chk u_chk (
     .cn_free_valid(cn_free_valid),
     .cn_free_vc   (cn_free_vc),
     .cn_free_cnt  (cn_free_cnt)
+);
+
+// Response consumer checker
+
+module tbl_axi_out_rsp_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] wb_valid_q,
+    input logic [7:0] wb_keep_q,
+    input logic [31:0] wb_banks_q,
+    input logic [3:0] wb_c_banks_q,
+    input logic [1:0] wb_c_port_q,
+    input logic [1023:0] wb_row_q,
+    input logic [71:0] fr_acc
+);
+
+  // Count the writers of every bank in the write stage
+  logic [3:0] writers[16];
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      for (int q = 0; q < 4; q++) begin
+        writers[4*p+q] = 4'(wb_c_banks_q[q] && (wb_c_port_q == 2'(p)));
+        for (int k = 0; k < 8; k++) begin
+          writers[4*p+q] += 4'(wb_keep_q[k] && wb_banks_q[4*k+q] &&
+                               (wb_row_q[128*k+12+:2] == 2'(p)));
+        end
+      end
+    end
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < 16; b++) begin : g_bank
+      // A bank of a port takes one writer in a pass
+      a_one_writer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wb_valid_q != 16'd0) |-> (writers[b] <= 4'd1) && (wb_valid_q[b] == (writers[b] != 4'd0)));
+    end
+  endgenerate
+
+  // The parse holds before a free count can pass its bound of 255 plus four passes of 39 slots
+  genvar f;
+  generate
+    for (f = 0; f < 8; f++) begin : g_acc
+      a_acc_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) fr_acc[9*f+:9] <= 9'd411);
+    end
+  endgenerate
+
+endmodule
+
+bind tbl_axi_out_rsp tbl_axi_out_rsp_chk u_rsp_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wb_valid_q(wb_valid_q),
+    .wb_keep_q(wb_keep_q),
+    .wb_banks_q(wb_banks_q),
+    .wb_c_banks_q(wb_c_banks_q),
+    .wb_c_port_q(wb_c_port_q),
+    .wb_row_q(wb_row_q),
+    .fr_acc({
+      fr_acc_q[7],
+      fr_acc_q[6],
+      fr_acc_q[5],
+      fr_acc_q[4],
+      fr_acc_q[3],
+      fr_acc_q[2],
+      fr_acc_q[1],
+      fr_acc_q[0]
+    })
 );

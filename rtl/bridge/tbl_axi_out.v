@@ -65,16 +65,14 @@ module tbl_axi_out (
   wire [3:0] port_src_nslots[0:3];
   wire port_src_eom[0:3];
 
-  wire [1:0] sg_wr_valid;
-  wire [3:0] sg_wr_port;
-  wire [15:0] sg_wr_tag;
-  wire [7:0] sg_wr_mask;
-  wire [4095:0] sg_wr_data;
-  wire [1:0] sg_rd_done;
-  wire [1:0] sg_wr_done;
-  wire [3:0] sg_done_port;
-  wire [19:0] sg_done_tag;
-  wire [3:0] sg_done_resp;
+  wire [15:0] sg_bank_valid;
+  wire [127:0] sg_bank_tag;
+  wire [8191:0] sg_bank_data;
+  wire [7:0] sg_cpl_rd;
+  wire [7:0] sg_cpl_wr;
+  wire [15:0] sg_cpl_port;
+  wire [79:0] sg_cpl_tag;
+  wire [15:0] sg_cpl_resp;
 
   // Response consumer for VCs 4..7
   tbl_axi_out_rsp u_rsp (
@@ -94,37 +92,32 @@ module tbl_axi_out (
       .cn_free_vc   (cn_free_vc),
       .cn_free_pool (cn_free_pool),
       .cn_free_cnt  (cn_free_cnt),
-      .sg_wr_valid  (sg_wr_valid),
-      .sg_wr_port   (sg_wr_port),
-      .sg_wr_tag    (sg_wr_tag),
-      .sg_wr_mask   (sg_wr_mask),
-      .sg_wr_data   (sg_wr_data),
-      .sg_rd_done   (sg_rd_done),
-      .sg_wr_done   (sg_wr_done),
-      .sg_done_port (sg_done_port),
-      .sg_done_tag  (sg_done_tag),
-      .sg_done_resp (sg_done_resp)
+      .sg_bank_valid(sg_bank_valid),
+      .sg_bank_tag  (sg_bank_tag),
+      .sg_bank_data (sg_bank_data),
+      .sg_cpl_rd    (sg_cpl_rd),
+      .sg_cpl_wr    (sg_cpl_wr),
+      .sg_cpl_port  (sg_cpl_port),
+      .sg_cpl_tag   (sg_cpl_tag),
+      .sg_cpl_resp  (sg_cpl_resp)
   );
 
   // AXI ports; port p feeds sources 4p..4p+3
   genvar p;
-  genvar q;
   generate
     for (p = 0; p < 4; p = p + 1) begin : g_port
-      wire [3:0] port_rw_valid;
-      wire [31:0] port_rw_tag;
-      wire [2047:0] port_rw_data;
-      wire [1:0] seg_here;
+      reg [7:0] lane_here;
+      reg [63:0] lane_rd_tag;
+      integer l;
 
-      // Each bank of the port takes the segment that writes it; the consumer never sends both
-      for (q = 0; q < 4; q = q + 1) begin : g_bank
-        wire from_a = sg_wr_valid[0] && (sg_wr_port[1:0] == p) && sg_wr_mask[q];
-        wire from_b = sg_wr_valid[1] && (sg_wr_port[3:2] == p) && sg_wr_mask[4+q];
-        assign port_rw_valid[q] = from_a || from_b;
-        assign port_rw_tag[8*q+:8] = from_a ? sg_wr_tag[7:0] : sg_wr_tag[15:8];
-        assign port_rw_data[512*q+:512] = from_a ? sg_wr_data[512*q+:512] : sg_wr_data[2048+512*q+:512];
+      // Pick the completion lanes of this port
+      always @(*) begin
+        for (l = 0; l < 8; l = l + 1) begin
+          lane_here[l] = (sg_cpl_port[2*l+:2] == p);
+          lane_rd_tag[8*l+:8] = sg_cpl_tag[10*l+:8];
+        end
       end
-      assign seg_here = {sg_done_port[3:2] == p, sg_done_port[1:0] == p};
+
       tbl_axi_out_port #(
           .PORT(p[1:0])
       ) u_port (
@@ -171,15 +164,15 @@ module tbl_axi_out (
           .src_row      (port_src_row[p]),
           .src_nslots   (port_src_nslots[p]),
           .src_eom      (port_src_eom[p]),
-          .rw_valid     (port_rw_valid),
-          .rw_tag       (port_rw_tag),
-          .rw_data      (port_rw_data),
-          .rc_valid     (sg_rd_done & seg_here),
-          .rc_tag       ({sg_done_tag[17:10], sg_done_tag[7:0]}),
-          .rc_resp      (sg_done_resp),
-          .wc_valid     (sg_wr_done & seg_here),
-          .wc_tag       (sg_done_tag),
-          .wc_resp      (sg_done_resp)
+          .rw_valid     (sg_bank_valid[4*p+:4]),
+          .rw_tag       (sg_bank_tag[32*p+:32]),
+          .rw_data      (sg_bank_data[2048*p+:2048]),
+          .rc_valid     (sg_cpl_rd & lane_here),
+          .rc_tag       (lane_rd_tag),
+          .rc_resp      (sg_cpl_resp),
+          .wc_valid     (sg_cpl_wr & lane_here),
+          .wc_tag       (sg_cpl_tag),
+          .wc_resp      (sg_cpl_resp)
       );
 
       assign port_src_ready[p] = ob_src_ready[4*p+:4];

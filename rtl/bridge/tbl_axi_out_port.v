@@ -52,12 +52,12 @@ module tbl_axi_out_port #(
     input wire [3:0] rw_valid,
     input wire [31:0] rw_tag,
     input wire [2047:0] rw_data,
-    input wire [1:0] rc_valid,
-    input wire [15:0] rc_tag,
-    input wire [3:0] rc_resp,
-    input wire [1:0] wc_valid,
-    input wire [19:0] wc_tag,
-    input wire [3:0] wc_resp
+    input wire [7:0] rc_valid,
+    input wire [63:0] rc_tag,
+    input wire [15:0] rc_resp,
+    input wire [7:0] wc_valid,
+    input wire [79:0] wc_tag,
+    input wire [15:0] wc_resp
 );
 
   // Keep the shared definitions whole, most of them unused here

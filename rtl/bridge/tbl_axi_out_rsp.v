@@ -20,16 +20,14 @@ module tbl_axi_out_rsp (
     output wire [2:0] cn_free_vc,
     output wire cn_free_pool,
     output wire [4:0] cn_free_cnt,
-    output wire [1:0] sg_wr_valid,
-    output wire [3:0] sg_wr_port,
-    output wire [15:0] sg_wr_tag,
-    output wire [7:0] sg_wr_mask,
-    output wire [4095:0] sg_wr_data,
-    output wire [1:0] sg_rd_done,
-    output wire [1:0] sg_wr_done,
-    output wire [3:0] sg_done_port,
-    output wire [19:0] sg_done_tag,
-    output wire [3:0] sg_done_resp
+    output wire [15:0] sg_bank_valid,
+    output wire [127:0] sg_bank_tag,
+    output wire [8191:0] sg_bank_data,
+    output wire [7:0] sg_cpl_rd,
+    output wire [7:0] sg_cpl_wr,
+    output wire [15:0] sg_cpl_port,
+    output wire [79:0] sg_cpl_tag,
+    output wire [15:0] sg_cpl_resp
 );
 
   // Keep the shared definitions whole, most of them unused here
@@ -37,9 +35,12 @@ module tbl_axi_out_rsp (
   `include "tbl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer PRE_W = 4 + 8 * (5 + 4);
-  localparam integer ROW_W = PRE_W + 2 + 3 + 1024;
-  localparam integer DEPTH = 4;
+  localparam integer DEPTH = 5;
+  localparam integer OPEN_W = 1 + 5 + 4 + 1 + 1 + 2 + 10 + 2 + 1 + 5;
+  localparam integer SLOT_PRE_W = 8 + 1 + 4 + 1 + 1 + 3 + OPEN_W;
+  localparam integer PRE_W = 8 * SLOT_PRE_W;
+  localparam integer ROW_W = PRE_W + 2 + 3 + 4 + 1024;
+  localparam integer ACC_W = 9;
 
   // Request rows while the row queue has room for every answer in flight
   reg req_lock_q;
@@ -48,15 +49,13 @@ module tbl_axi_out_rsp (
   reg [1:0] req_flight_q;
   reg [1:0] req_drop_q;
 
-  wire [2:0] fifo_count;
+  wire [3:0] fifo_count;
   wire fifo_empty;
   // The row queue never fills, because requests reserve room for their answers
   /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_W-1:0] fifo_head;
-  reg hd_valid_q;
-  reg [ROW_W-1:0] hd_q;
 
   wire [3:0] avail = rb_vc_avail[7:4];
   reg [1:0] free_pick;
@@ -71,8 +70,9 @@ module tbl_axi_out_rsp (
     end
   end
   wire [1:0] req_pick = req_lock_q ? req_pick_q : free_pick;
-  wire [3:0] reserved = {1'b0, fifo_count} + {3'd0, hd_valid_q} + {3'd0, req_flight_q[0]} +
-      {3'd0, req_flight_q[1]};
+  reg in_valid_q;
+  wire [3:0] reserved = fifo_count + {3'd0, req_flight_q[0]} + {3'd0, req_flight_q[1]} +
+      {3'd0, in_valid_q};
   wire room = (reserved < DEPTH[3:0]);
   assign cn_req_valid = !lc_flush && room && (req_lock_q || (|avail));
   assign cn_req_vc = {1'b1, req_pick};
@@ -102,72 +102,198 @@ module tbl_axi_out_rsp (
     end
   end
 
-  // Queue the answered rows; answers to requests made before a flush are dropped. The row being
-  // parsed sits in its own register, so the parser does not wait behind the queue's read mux.
-  wire row_push = rb_rsp_valid && !lc_flush && !req_drop_q[1];
-  // Work out, as the row arrives, how far a message starting at each slot reaches in it, so the
-  // parser only selects
-  wire [3:0] in_end_of_row = {1'b0, rb_rsp_first} + rb_rsp_count;
-  reg [PRE_W-1:0] in_pre;
-  reg [4:0] in_len;
-  reg [3:0] in_room;
-  reg [4:0] in_take;
-  integer m;
-  always @(*) begin
-    in_pre = {PRE_W{1'b0}};
-    in_len = 5'd0;
-    in_room = 4'd0;
-    in_take = 5'd0;
-    in_pre[PRE_W-1-:4] = in_end_of_row;
-    for (m = 0; m < 8; m = m + 1) begin
-      in_len = rb_rsp_row[128*m+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
-      in_room = in_end_of_row - m[3:0] - 4'd1;
-      in_take = (in_len < {1'b0, in_room}) ? in_len : {1'b0, in_room};
-      in_pre[9*m+:9] = {m[3:0] + 4'd1 + in_take[3:0], in_take};
+  // ---------------------------------------------------------------------------
+  // Stage 1: read every slot of an arriving row as a header and follow the chain of message
+  // starts from each slot, so the parse stage only selects
+  // ---------------------------------------------------------------------------
+
+  // Register the answer; answers to requests made before a flush are dropped
+  reg [1023:0] in_row_q;
+  reg [1:0] in_vc_q;
+  reg [2:0] in_first_q;
+  reg [3:0] in_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= rb_rsp_valid && !lc_flush && !req_drop_q[1];
     end
   end
-  wire [ROW_W-1:0] row_in = {in_pre, rb_rsp_vc[1:0], rb_rsp_first, rb_rsp_row};
+
+  always @(posedge clk) begin
+    in_row_q   <= rb_rsp_row;
+    in_vc_q    <= rb_rsp_vc[1:0];
+    in_first_q <= rb_rsp_first;
+    in_count_q <= rb_rsp_count;
+  end
+
+  wire row_push = in_valid_q && !lc_flush;
+  wire [3:0] in_end = {1'b0, in_first_q} + in_count_q;
+
+  reg [4:0] in_len[0:7];
+  reg [4:0] in_next[0:7];
+  reg [3:0] in_take[0:7];
+  reg [7:0] in_chain[0:7];
+  reg [2:0] in_last[0:7];
+  reg [7:0] in_ends;
+  reg [3:0] in_banks[0:7];
+  reg [7:0] in_rd_data;
+  reg [7:0] in_clash[0:7];
+  reg [7:0] in_bad;
+  reg in_cut_valid[0:7];
+  reg [2:0] in_cut_pos[0:7];
+  reg [OPEN_W-1:0] in_open[0:7];
+  reg [2:0] in_lh;
+  reg [4:0] in_hi_slot;
+  reg [3:0] in_room;
+  integer s;
+  integer t;
+  always @(*) begin
+    in_ends = 8'd0;
+    in_rd_data = 8'd0;
+    in_hi_slot = 5'd0;
+    in_room = 4'd0;
+    for (s = 0; s < 8; s = s + 1) begin
+      in_len[s] = in_row_q[128*s+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
+      in_next[s] = s[4:0] + 5'd1 + in_len[s];
+      in_room = in_end - s[3:0] - 4'd1;
+      in_take[s] = (in_len[s] < {1'b0, in_room}) ? in_len[s][3:0] : in_room;
+      in_ends[s] = (in_next[s] <= {1'b0, in_end});
+      in_rd_data[s] = (in_row_q[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP) &&
+          (in_take[s] != 4'd0);
+      in_hi_slot = {1'b0, in_row_q[128*s+TBL_H_ADDR_LSB+4+:4]} + {1'b0, in_take[s]} - 5'd1;
+      for (t = 0; t < 4; t = t + 1) begin
+        in_banks[s][t] = in_rd_data[s] &&
+            (t[1:0] >= in_row_q[128*s+TBL_H_ADDR_LSB+6+:2]) && ({t[2:0], 2'd0} <= in_hi_slot);
+      end
+    end
+
+    // Walk back from the last slot; a start whose message ends in the row continues the chain
+    for (s = 7; s >= 0; s = s - 1) begin
+      in_chain[s] = 8'd0;
+      in_chain[s][s] = 1'b1;
+      in_last[s] = s[2:0];
+      for (t = s + 1; t < 8; t = t + 1) begin
+        if ((in_next[s] == t[4:0]) && (t[3:0] < in_end)) begin
+          in_chain[s] = in_chain[s] | in_chain[t];
+          in_last[s]  = in_last[t];
+        end
+      end
+    end
+
+    // Mark pairs of starts that write one bank of one port; in_clash[t][s] has s before t
+    for (t = 0; t < 8; t = t + 1) begin
+      for (s = 0; s < 8; s = s + 1) begin
+        in_clash[t][s] = (s < t) &&
+            (in_row_q[128*s+TBL_H_PORT_LSB+:2] == in_row_q[128*t+TBL_H_PORT_LSB+:2]) &&
+            ((in_banks[s] & in_banks[t]) != 4'd0);
+      end
+    end
+
+    // Work out the message that a chain from each slot leaves open at the end of the row
+    for (s = 0; s < 8; s = s + 1) begin
+      in_lh = in_last[s];
+      in_open[s] = {
+        !in_ends[in_lh],
+        in_next[in_lh] - {1'b0, in_end},
+        in_row_q[128*in_lh+TBL_H_ADDR_LSB+4+:4] + in_take[in_lh],
+        in_row_q[128*in_lh+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP,
+        in_row_q[128*in_lh+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_WR_RSP,
+        in_row_q[128*in_lh+TBL_H_PORT_LSB+:2],
+        in_row_q[128*in_lh+TBL_H_TAG_LSB+:TBL_H_TAG_W],
+        in_row_q[128*in_lh+TBL_H_RESP_LSB+:2],
+        in_row_q[128*in_lh+TBL_H_POOL],
+        in_len[in_lh] + 5'd1
+      };
+    end
+
+    // For a chain from each slot, find the first start that clashes with an earlier one
+    for (s = 0; s < 8; s = s + 1) begin
+      for (t = 0; t < 8; t = t + 1)
+      in_bad[t] = in_chain[s][t] && ((in_chain[s] & in_clash[t]) != 8'd0);
+      in_cut_valid[s] = (in_bad != 8'd0);
+      in_cut_pos[s]   = 3'd0;
+      for (t = 7; t >= 0; t = t - 1) begin
+        if (in_bad[t]) in_cut_pos[s] = t[2:0];
+      end
+    end
+  end
+
+  reg [PRE_W-1:0] in_pre;
+  integer f;
+  always @(*) begin
+    for (f = 0; f < 8; f = f + 1) begin
+      in_pre[SLOT_PRE_W*f+:SLOT_PRE_W] = {
+        in_chain[f],
+        in_open[f],
+        in_ends[f],
+        in_banks[f],
+        in_rd_data[f],
+        in_cut_valid[f],
+        in_cut_pos[f]
+      };
+    end
+  end
+
+  wire [ROW_W-1:0] row_in = {in_pre, in_vc_q, in_first_q, in_end, in_row_q};
   wire row_pop;
-  wire hd_load = !hd_valid_q || row_pop;
-  wire bypass = hd_load && fifo_empty;
 
   tbl_axi_out_fifo #(
       .WIDTH(ROW_W),
-      .DEPTH(DEPTH - 1),
-      .AW   (2)
+      .DEPTH(DEPTH),
+      .AW   (3)
   ) u_row_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (lc_flush),
-      .push     (row_push && !bypass),
+      .push     (row_push),
       .push_data(row_in),
-      .pop      (hd_load && !fifo_empty),
+      .pop      (row_pop),
       .head     (fifo_head),
       .empty    (fifo_empty),
       .full     (fifo_full),
       .count    (fifo_count)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hd_valid_q <= 1'b0;
-    end else if (lc_flush) begin
-      hd_valid_q <= 1'b0;
-    end else if (hd_load) begin
-      hd_valid_q <= !fifo_empty || row_push;
+  // ---------------------------------------------------------------------------
+  // Stage 2: parse the head row against its VC's open message
+  // ---------------------------------------------------------------------------
+
+  wire [1023:0] hd_row = fifo_head[1023:0];
+  wire [3:0] hd_end = fifo_head[1027:1024];
+  wire [2:0] hd_first = fifo_head[1030:1028];
+  wire [1:0] hd_vc = fifo_head[1032:1031];
+  wire [PRE_W-1:0] hd_pre = fifo_head[ROW_W-1-:PRE_W];
+
+  reg [7:0] kh_chain[0:7];
+  reg [OPEN_W-1:0] kh_open[0:7];
+  reg [7:0] kh_ends;
+  reg [3:0] kh_banks[0:7];
+  reg [7:0] kh_rd_data;
+  reg [1:0] kh_op[0:7];
+  reg [4:0] kh_len[0:7];
+  reg [1:0] kh_port[0:7];
+  reg [9:0] kh_tag[0:7];
+  reg [1:0] kh_resp[0:7];
+  reg kh_pool[0:7];
+  reg kh_cut_valid[0:7];
+  reg [2:0] kh_cut_pos[0:7];
+  integer k;
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      {kh_chain[k], kh_open[k], kh_ends[k], kh_banks[k], kh_rd_data[k], kh_cut_valid[k],
+       kh_cut_pos[k]} = hd_pre[SLOT_PRE_W*k+:SLOT_PRE_W];
+      kh_op[k] = hd_row[128*k+TBL_H_OP_LSB+:TBL_H_OP_W];
+      kh_len[k] = hd_row[128*k+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
+      kh_port[k] = hd_row[128*k+TBL_H_PORT_LSB+:2];
+      kh_tag[k] = hd_row[128*k+TBL_H_TAG_LSB+:TBL_H_TAG_W];
+      kh_resp[k] = hd_row[128*k+TBL_H_RESP_LSB+:2];
+      kh_pool[k] = hd_row[128*k+TBL_H_POOL];
     end
   end
 
-  always @(posedge clk) begin
-    if (hd_load) hd_q <= fifo_empty ? row_in : fifo_head;
-  end
-
-  wire [PRE_W-1:0] hd_pre = hd_q[ROW_W-1-:PRE_W];
-  wire [1:0] hd_vc = hd_q[ROW_W-PRE_W-1-:2];
-  wire [2:0] hd_first = hd_q[ROW_W-PRE_W-3-:3];
-  wire [1023:0] hd_row = hd_q[1023:0];
-
-  // Per-VC message state
+  // Per-VC open message
   reg [4:0] cx_rem_q[0:3];
   reg cx_rd_q[0:3];
   reg cx_wr_q[0:3];
@@ -177,128 +303,135 @@ module tbl_axi_out_rsp (
   reg cx_pool_q[0:3];
   reg [4:0] cx_total_q[0:3];
   reg [3:0] cx_slot_q[0:3];
-  reg [511:0] cx_part_q[0:3];
 
   reg ps_mid_q;
-  reg [3:0] ps_pos_q;
+  reg [2:0] ps_pos_q;
+  reg fr_full_q;
 
-  wire [3:0] row_end = hd_pre[PRE_W-1-:4];
-  wire [3:0] pos = ps_mid_q ? ps_pos_q : {1'b0, hd_first};
-
-  // Read every slot as if it were a header, so the second message of a row needs only a mux
-  reg [1:0] kh_op[0:7];
-  reg [4:0] kh_len[0:7];
-  reg [1:0] kh_port[0:7];
-  reg [9:0] kh_tag[0:7];
-  reg [1:0] kh_resp[0:7];
-  reg kh_pool[0:7];
-  reg [3:0] kh_slot[0:7];
-  reg [4:0] kh_take[0:7];
-  reg [3:0] kh_end[0:7];
-  integer k;
-  always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
-      kh_op[k]   = hd_row[128*k+TBL_H_OP_LSB+:TBL_H_OP_W];
-      kh_len[k]  = hd_row[128*k+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
-      kh_port[k] = hd_row[128*k+TBL_H_PORT_LSB+:2];
-      kh_tag[k]  = hd_row[128*k+TBL_H_TAG_LSB+:TBL_H_TAG_W];
-      kh_resp[k] = hd_row[128*k+TBL_H_RESP_LSB+:2];
-      kh_pool[k] = hd_row[128*k+TBL_H_POOL];
-      kh_slot[k] = hd_row[128*k+TBL_H_ADDR_LSB+4+:4];
-      kh_take[k] = hd_pre[9*k+:5];
-      kh_end[k]  = hd_pre[9*k+5+:4];
-    end
-  end
-
-  // First segment: the open message of the VC, or a new one at the current slot
-  wire [2:0] pa = pos[2:0];
-  wire a_hdr = (cx_rem_q[hd_vc] == 5'd0);
-  wire a_rd = a_hdr ? (kh_op[pa] == TBL_OP_RD_RSP) : cx_rd_q[hd_vc];
-  wire a_wr = a_hdr ? (kh_op[pa] == TBL_OP_WR_RSP) : cx_wr_q[hd_vc];
-  wire [1:0] a_port = a_hdr ? kh_port[pa] : cx_port_q[hd_vc];
-  wire [9:0] a_tag = a_hdr ? kh_tag[pa] : cx_tag_q[hd_vc];
-  wire [1:0] a_resp = a_hdr ? kh_resp[pa] : cx_resp_q[hd_vc];
-  wire a_pool = a_hdr ? kh_pool[pa] : cx_pool_q[hd_vc];
-  wire [4:0] a_total = a_hdr ? (kh_len[pa] + 5'd1) : cx_total_q[hd_vc];
-  wire [3:0] a_slot = a_hdr ? kh_slot[pa] : cx_slot_q[hd_vc];
-  wire [2:0] a_start = a_hdr ? (pos[2:0] + 3'd1) : pos[2:0];
-  wire [4:0] a_left = a_hdr ? kh_len[pa] : cx_rem_q[hd_vc];
-  wire [3:0] a_room = row_end - pos;
-  wire [4:0] a_take = a_hdr ? kh_take[pa] : ((a_left < {1'b0, a_room}) ? a_left : {1'b0, a_room});
-  wire [3:0] a_end = a_hdr ? kh_end[pa] : (pos + a_take[3:0]);
-  wire a_msg_end = (a_take == a_left);
-  wire [4:0] a_slot_end = {1'b0, a_slot} + a_take;
-
-  // Second segment: a message whose header follows the first one in the same row
-  wire [2:0] pb = a_end[2:0];
-  wire b_here = a_msg_end && (a_end != row_end);
-  wire b_rd = (kh_op[pb] == TBL_OP_RD_RSP);
-  wire b_wr = (kh_op[pb] == TBL_OP_WR_RSP);
-  wire [1:0] b_port = kh_port[pb];
-  wire [9:0] b_tag = kh_tag[pb];
-  wire [1:0] b_resp = kh_resp[pb];
-  wire b_pool = kh_pool[pb];
-  wire [4:0] b_total = kh_len[pb] + 5'd1;
-  wire [3:0] b_slot = kh_slot[pb];
-  wire [2:0] b_start = a_end[2:0] + 3'd1;
-  wire [4:0] b_take = kh_take[pb];
-  wire [3:0] b_end = kh_end[pb];
-  wire b_msg_end = (b_take == kh_len[pb]);
-  wire [4:0] b_slot_end = {1'b0, b_slot} + b_take;
-
-  // Place each segment's data at its block slots; the first completes the VC's open RAM row
-  reg [2047:0] a_blk;
-  reg [2047:0] b_blk;
-  reg [2:0] a_src;
-  reg [2:0] b_src;
-  integer i;
-  always @(*) begin
-    a_blk = {2048{1'b0}};
-    b_blk = {2048{1'b0}};
-    a_src = 3'd0;
-    b_src = 3'd0;
-    for (i = 0; i < 16; i = i + 1) begin
-      a_src = i[2:0] - a_slot[2:0] + a_start;
-      b_src = i[2:0] - b_slot[2:0] + b_start;
-      if ((i[3:2] == a_slot[3:2]) && (i[1:0] < a_slot[1:0])) begin
-        a_blk[128*i+:128] = cx_part_q[hd_vc][128*i[1:0]+:128];
-      end else begin
-        a_blk[128*i+:128] = hd_row[128*a_src+:128];
-      end
-      b_blk[128*i+:128] = hd_row[128*b_src+:128];
-    end
-  end
-
-  // Write the RAM rows that are complete, or the last one at the end of the message
-  reg [3:0] a_mask;
-  reg [3:0] b_mask;
+  // Continue the open message from the first slot
+  wire [2:0] pos = ps_mid_q ? ps_pos_q : hd_first;
+  wire [4:0] c_rem = cx_rem_q[hd_vc];
+  wire c_on = (c_rem != 5'd0);
+  wire [3:0] c_room = hd_end - {1'b0, pos};
+  wire [4:0] c_take = (c_rem < {1'b0, c_room}) ? c_rem : {1'b0, c_room};
+  wire [3:0] c_end = {1'b0, pos} + c_take[3:0];
+  wire c_msg_end = c_on && (c_take == c_rem);
+  wire c_rd_data = c_on && cx_rd_q[hd_vc];
+  wire [1:0] c_port = cx_port_q[hd_vc];
+  wire [3:0] c_slot = cx_slot_q[hd_vc];
+  wire [4:0] c_slot_end = {1'b0, c_slot} + c_take;
+  wire [4:0] c_hi_slot = c_slot_end - 5'd1;
+  reg [3:0] c_banks;
   integer q;
   always @(*) begin
     for (q = 0; q < 4; q = q + 1) begin
-      a_mask[q] = a_rd && (a_take != 5'd0) && (q[1:0] >= a_slot[3:2]) &&
-          ((q[2:0] < a_slot_end[4:2]) ||
-           (a_msg_end && (q[2:0] == a_slot_end[4:2]) && (a_slot_end[1:0] != 2'd0)));
-      b_mask[q] = b_rd && (b_take != 5'd0) && (q[1:0] >= b_slot[3:2]) &&
-          ((q[2:0] < b_slot_end[4:2]) ||
-           (b_msg_end && (q[2:0] == b_slot_end[4:2]) && (b_slot_end[1:0] != 2'd0)));
+      c_banks[q] = c_rd_data && (q[1:0] >= c_slot[3:2]) && ({q[2:0], 2'd0} <= c_hi_slot);
     end
   end
 
-  // Take the second segment unless it writes a bank of the same port as the first
-  reg [3:0] fq_count_q;
-  wire fq_room2 = (fq_count_q <= 4'd6);
-  wire step_go = hd_valid_q && !lc_flush && fq_room2;
-  wire b_clash = (a_port == b_port) && ((a_mask & b_mask) != 4'd0);
-  wire b_go = b_here && !b_clash;
-  wire [3:0] step_end = b_go ? b_end : a_end;
-  wire row_done = (step_end == row_end);
-  assign row_pop = step_go && row_done;
+  // Follow the message starts after it
+  wire [3:0] h_start = c_on ? c_end : {1'b0, pos};
+  wire h_any = (h_start < hd_end);
+  wire [7:0] hdr = h_any ? kh_chain[h_start[2:0]] : 8'd0;
+  wire lh_ends_open;
+  wire [4:0] lh_rem;
+  wire [3:0] lh_slot_end;
+  wire lh_rd;
+  wire lh_wr;
+  wire [1:0] lh_port;
+  wire [9:0] lh_tag;
+  wire [1:0] lh_resp;
+  wire lh_pool;
+  wire [4:0] lh_total;
+  assign {lh_ends_open, lh_rem, lh_slot_end, lh_rd, lh_wr, lh_port, lh_tag, lh_resp, lh_pool,
+          lh_total} = kh_open[h_start[2:0]];
+
+  // Stop before the first start that writes a bank already written in this pass, by an earlier
+  // start of the chain or by the open message
+  wire h_cut_valid = kh_cut_valid[h_start[2:0]];
+  wire [2:0] h_cut_pos = kh_cut_pos[h_start[2:0]];
+  reg [7:0] bad;
+  reg [7:0] keep;
+  reg seen_bad;
+  always @(*) begin
+    seen_bad = 1'b0;
+    for (k = 0; k < 8; k = k + 1) begin
+      bad[k] = hdr[k] && ((h_cut_valid && (h_cut_pos == k[2:0])) ||
+          (c_rd_data && kh_rd_data[k] && (kh_port[k] == c_port) && ((kh_banks[k] & c_banks) != 4'd0)));
+      seen_bad = seen_bad || bad[k];
+      keep[k] = hdr[k] && !seen_bad;
+    end
+  end
+  wire pass_done = (bad == 8'd0);
+  reg [2:0] cut_pos;
+  always @(*) begin
+    cut_pos = 3'd0;
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (bad[k]) cut_pos = k[2:0];
+    end
+  end
+
+  wire step_go = !fifo_empty && !lc_flush && !fr_full_q;
+  assign row_pop = step_go && pass_done;
+
+  // Completions and frees, one lane per slot; the open message uses the lane of its first slot
+  reg [ 7:0] ln_valid;
+  reg [ 7:0] ln_rd;
+  reg [ 7:0] ln_wr;
+  reg [15:0] ln_port;
+  reg [79:0] ln_tag;
+  reg [15:0] ln_resp;
+  reg [ 7:0] ln_pool;
+  reg [39:0] ln_total;
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      if (c_msg_end && (pos == k[2:0])) begin
+        ln_valid[k] = 1'b1;
+        ln_rd[k] = cx_rd_q[hd_vc];
+        ln_wr[k] = cx_wr_q[hd_vc];
+        ln_port[2*k+:2] = c_port;
+        ln_tag[10*k+:10] = cx_tag_q[hd_vc];
+        ln_resp[2*k+:2] = cx_resp_q[hd_vc];
+        ln_pool[k] = cx_pool_q[hd_vc];
+        ln_total[5*k+:5] = cx_total_q[hd_vc];
+      end else begin
+        ln_valid[k] = keep[k] && kh_ends[k];
+        ln_rd[k] = (kh_op[k] == TBL_OP_RD_RSP);
+        ln_wr[k] = (kh_op[k] == TBL_OP_WR_RSP);
+        ln_port[2*k+:2] = kh_port[k];
+        ln_tag[10*k+:10] = kh_tag[k];
+        ln_resp[2*k+:2] = kh_resp[k];
+        ln_pool[k] = kh_pool[k];
+        ln_total[5*k+:5] = kh_len[k] + 5'd1;
+      end
+    end
+  end
+
+  // Find the banks written in this pass; their writers are worked out in the next stage
+  reg [15:0] bk_valid;
+  integer p;
+  always @(*) begin
+    for (p = 0; p < 4; p = p + 1) begin
+      for (q = 0; q < 4; q = q + 1) begin
+        bk_valid[4*p+q] = c_banks[q] && (c_port == p[1:0]);
+        for (k = 0; k < 8; k = k + 1) begin
+          if (keep[k] && kh_banks[k][q] && (kh_port[k] == p[1:0])) bk_valid[4*p+q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Work out the open message the VC is left with
+  wire lh_open = h_any && pass_done && lh_ends_open;
+  wire open_rd = lh_open ? lh_rd : (c_on && !c_msg_end && cx_rd_q[hd_vc]);
+  wire [1:0] open_port = lh_open ? lh_port : c_port;
+  wire [1:0] open_bank = lh_open ? lh_slot_end[3:2] : c_slot_end[3:2];
 
   integer v;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ps_mid_q <= 1'b0;
-      ps_pos_q <= 4'd0;
+      ps_pos_q <= 3'd0;
       for (v = 0; v < 4; v = v + 1) begin
         cx_rem_q[v]   <= 5'd0;
         cx_rd_q[v]    <= 1'b0;
@@ -314,127 +447,249 @@ module tbl_axi_out_rsp (
       ps_mid_q <= 1'b0;
       for (v = 0; v < 4; v = v + 1) cx_rem_q[v] <= 5'd0;
     end else if (step_go) begin
-      ps_mid_q <= !row_done;
-      ps_pos_q <= step_end;
-      if (b_go) begin
-        cx_rem_q[hd_vc]   <= kh_len[pb] - b_take;
-        cx_slot_q[hd_vc]  <= b_slot_end[3:0];
-        cx_rd_q[hd_vc]    <= b_rd;
-        cx_wr_q[hd_vc]    <= b_wr;
-        cx_port_q[hd_vc]  <= b_port;
-        cx_tag_q[hd_vc]   <= b_tag;
-        cx_resp_q[hd_vc]  <= b_resp;
-        cx_pool_q[hd_vc]  <= b_pool;
-        cx_total_q[hd_vc] <= b_total;
+      ps_mid_q <= !pass_done;
+      ps_pos_q <= cut_pos;
+      if (!pass_done) begin
+        cx_rem_q[hd_vc] <= 5'd0;
+      end else if (lh_open) begin
+        cx_rem_q[hd_vc]   <= lh_rem;
+        cx_slot_q[hd_vc]  <= lh_slot_end;
+        cx_rd_q[hd_vc]    <= lh_rd;
+        cx_wr_q[hd_vc]    <= lh_wr;
+        cx_port_q[hd_vc]  <= lh_port;
+        cx_tag_q[hd_vc]   <= lh_tag;
+        cx_resp_q[hd_vc]  <= lh_resp;
+        cx_pool_q[hd_vc]  <= lh_pool;
+        cx_total_q[hd_vc] <= lh_total;
+      end else if (h_any) begin
+        cx_rem_q[hd_vc] <= 5'd0;
       end else begin
-        cx_rem_q[hd_vc]   <= a_left - a_take;
-        cx_slot_q[hd_vc]  <= a_slot_end[3:0];
-        cx_rd_q[hd_vc]    <= a_rd;
-        cx_wr_q[hd_vc]    <= a_wr;
-        cx_port_q[hd_vc]  <= a_port;
-        cx_tag_q[hd_vc]   <= a_tag;
-        cx_resp_q[hd_vc]  <= a_resp;
-        cx_pool_q[hd_vc]  <= a_pool;
-        cx_total_q[hd_vc] <= a_total;
+        cx_rem_q[hd_vc]  <= c_rem - c_take;
+        cx_slot_q[hd_vc] <= c_slot_end[3:0];
       end
     end
   end
 
-  // Keep the open RAM row of each VC
-  always @(posedge clk) begin
-    if (step_go && b_go && b_take != 5'd0) cx_part_q[hd_vc] <= b_blk[512*b_slot_end[3:2]+:512];
-    else if (step_go && !b_go && a_take != 5'd0)
-      cx_part_q[hd_vc] <= a_blk[512*a_slot_end[3:2]+:512];
-  end
+  // ---------------------------------------------------------------------------
+  // Stage 3: write the read-data banks, hand over completions and sum the frees
+  // ---------------------------------------------------------------------------
 
-  // Register the writes and completions of both segments
-  reg [1:0] wr_valid_q;
-  reg [3:0] wr_port_q;
-  reg [15:0] wr_tag_q;
-  reg [7:0] wr_mask_q;
-  reg [4095:0] wr_data_q;
-  reg [1:0] rd_done_q;
-  reg [1:0] wr_done_q;
-  reg [3:0] done_port_q;
-  reg [19:0] done_tag_q;
-  reg [3:0] done_resp_q;
+  reg [1023:0] wb_row_q;
+  reg [1:0] wb_vc_q;
+  reg [15:0] wb_valid_q;
+  reg [7:0] wb_keep_q;
+  reg [31:0] wb_banks_q;
+  reg [3:0] wb_c_banks_q;
+  reg [1:0] wb_c_port_q;
+  reg [7:0] wb_c_tag_q;
+  reg [2:0] wb_c_rot_q;
+  reg [3:0] wb_c_slot_q;
+  reg wb_save_q;
+  reg [3:0] wb_save_bank_q;
+  reg [7:0] cp_rd_q;
+  reg [7:0] cp_wr_q;
+  reg [15:0] cp_port_q;
+  reg [79:0] cp_tag_q;
+  reg [15:0] cp_resp_q;
+  reg [7:0] fl_valid_q;
+  reg [7:0] fl_pool_q;
+  reg [39:0] fl_total_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_valid_q <= 2'b00;
-      wr_port_q <= 4'd0;
-      wr_tag_q <= 16'd0;
-      wr_mask_q <= 8'd0;
-      rd_done_q <= 2'b00;
-      wr_done_q <= 2'b00;
-      done_port_q <= 4'd0;
-      done_tag_q <= 20'd0;
-      done_resp_q <= 4'd0;
+      wb_vc_q <= 2'd0;
+      wb_valid_q <= 16'd0;
+      wb_save_q <= 1'b0;
+      cp_rd_q <= 8'd0;
+      cp_wr_q <= 8'd0;
+      fl_valid_q <= 8'd0;
     end else begin
-      wr_valid_q <= {step_go && b_go && (|b_mask), step_go && (|a_mask)};
-      rd_done_q  <= {step_go && b_go && b_msg_end && b_rd, step_go && a_msg_end && a_rd};
-      wr_done_q  <= {step_go && b_go && b_msg_end && b_wr, step_go && a_msg_end && a_wr};
-      if (step_go) begin
-        wr_port_q <= {b_port, a_port};
-        wr_tag_q <= {b_tag[7:0], a_tag[7:0]};
-        wr_mask_q <= {b_mask, a_mask};
-        done_port_q <= {b_port, a_port};
-        done_tag_q <= {b_tag, a_tag};
-        done_resp_q <= {b_resp, a_resp};
-      end
+      wb_vc_q <= hd_vc;
+      wb_valid_q <= step_go ? bk_valid : 16'd0;
+      wb_save_q <= step_go && pass_done && open_rd;
+      cp_rd_q <= step_go ? (ln_valid & ln_rd) : 8'd0;
+      cp_wr_q <= step_go ? (ln_valid & ln_wr) : 8'd0;
+      fl_valid_q <= step_go ? ln_valid : 8'd0;
     end
   end
 
   always @(posedge clk) begin
-    if (step_go) wr_data_q <= {b_blk, a_blk};
+    wb_row_q  <= hd_row;
+    wb_keep_q <= keep;
+    for (k = 0; k < 8; k = k + 1) wb_banks_q[4*k+:4] <= kh_banks[k];
+    wb_c_banks_q <= c_banks;
+    wb_c_port_q <= c_port;
+    wb_c_tag_q <= cx_tag_q[hd_vc][7:0];
+    wb_c_rot_q <= pos - c_slot[2:0];
+    wb_c_slot_q <= c_slot;
+    wb_save_bank_q <= {open_port, open_bank};
+    cp_port_q <= ln_port;
+    cp_tag_q <= ln_tag;
+    cp_resp_q <= ln_resp;
+    fl_pool_q <= ln_pool;
+    fl_total_q <= ln_total;
   end
 
-  assign sg_wr_valid = wr_valid_q;
-  assign sg_wr_port = wr_port_q;
-  assign sg_wr_tag = wr_tag_q;
-  assign sg_wr_mask = wr_mask_q;
-  assign sg_wr_data = wr_data_q;
-  assign sg_rd_done = rd_done_q;
-  assign sg_wr_done = wr_done_q;
-  assign sg_done_port = done_port_q;
-  assign sg_done_tag = done_tag_q;
-  assign sg_done_resp = done_resp_q;
-
-  // Queue the frees; two may arrive in a cycle and one leaves
-  localparam integer FQ_W = 2 + 1 + 5;
-  reg [8*FQ_W-1:0] fq_q;
-  wire fq_push_a = step_go && a_msg_end;
-  wire fq_push_b = step_go && b_go && b_msg_end;
-  wire [FQ_W-1:0] fq_a = {hd_vc, a_pool, a_total};
-  wire [FQ_W-1:0] fq_b = {hd_vc, b_pool, b_total};
-  wire fq_pop = (fq_count_q != 4'd0);
-  wire [3:0] fq_base = fq_count_q - {3'd0, fq_pop};
-  reg [8*FQ_W-1:0] fq_next;
-  integer e;
+  // Give every bank of every port its writer, the rotation from row slots to block slots and
+  // the slots that come from the VC's open RAM row
+  reg [127:0] bk_tag;
+  reg [47:0] bk_rot;
+  reg [63:0] bk_part;
+  reg [1:0] wb_port;
+  reg [7:0] wb_tag;
+  reg [2:0] wb_slot;
+  integer j;
   always @(*) begin
-    fq_next = fq_pop ? {{FQ_W{1'b0}}, fq_q[8*FQ_W-1:FQ_W]} : fq_q;
-    for (e = 0; e < 8; e = e + 1) begin
-      if (fq_push_a && fq_base == e[3:0]) fq_next[FQ_W*e+:FQ_W] = fq_a;
-      if (fq_push_b && fq_base + {3'd0, fq_push_a} == e[3:0]) fq_next[FQ_W*e+:FQ_W] = fq_b;
+    for (p = 0; p < 4; p = p + 1) begin
+      for (q = 0; q < 4; q = q + 1) begin
+        bk_tag[8*(4*p+q)+:8]  = 8'd0;
+        bk_rot[3*(4*p+q)+:3]  = 3'd0;
+        bk_part[4*(4*p+q)+:4] = 4'd0;
+        if (wb_c_banks_q[q] && (wb_c_port_q == p[1:0])) begin
+          bk_tag[8*(4*p+q)+:8] = wb_c_tag_q;
+          bk_rot[3*(4*p+q)+:3] = wb_c_rot_q;
+          if (q[1:0] == wb_c_slot_q[3:2]) begin
+            for (j = 0; j < 4; j = j + 1) bk_part[4*(4*p+q)+j] = (j[1:0] < wb_c_slot_q[1:0]);
+          end
+        end
+        for (k = 0; k < 8; k = k + 1) begin
+          wb_port = wb_row_q[128*k+TBL_H_PORT_LSB+:2];
+          wb_tag  = wb_row_q[128*k+TBL_H_TAG_LSB+:8];
+          wb_slot = wb_row_q[128*k+TBL_H_ADDR_LSB+4+:3];
+          if (wb_keep_q[k] && wb_banks_q[4*k+q] && (wb_port == p[1:0])) begin
+            bk_tag[8*(4*p+q)+:8] = wb_tag;
+            bk_rot[3*(4*p+q)+:3] = k[2:0] + 3'd1 - wb_slot;
+          end
+        end
+      end
     end
   end
 
+  // Build each bank row from the row slots and the open RAM row
+  reg [511:0] cx_part_q[0:3];
+  reg [8191:0] bank_data;
+  reg [2:0] src;
+  always @(*) begin
+    src = 3'd0;
+    for (k = 0; k < 16; k = k + 1) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        src = {k[0], 2'd0} + j[2:0] + bk_rot[3*k+:3];
+        if (bk_part[4*k+j]) bank_data[512*k+128*j+:128] = cx_part_q[wb_vc_q][128*j+:128];
+        else bank_data[512*k+128*j+:128] = wb_row_q[128*src+:128];
+      end
+    end
+  end
+
+  // Keep the RAM row that a read answer left open at the end of the row
+  always @(posedge clk) begin
+    if (wb_save_q) cx_part_q[wb_vc_q] <= bank_data[512*wb_save_bank_q+:512];
+  end
+
+  assign sg_bank_valid = wb_valid_q;
+  assign sg_bank_tag = bk_tag;
+  assign sg_bank_data = bank_data;
+  assign sg_cpl_rd = cp_rd_q;
+  assign sg_cpl_wr = cp_wr_q;
+  assign sg_cpl_port = cp_port_q;
+  assign sg_cpl_tag = cp_tag_q;
+  assign sg_cpl_resp = cp_resp_q;
+
+  // Sum the slots of the messages that ended, per pool
+  reg [ACC_W-1:0] fl_sum0;
+  reg [ACC_W-1:0] fl_sum1;
+  always @(*) begin
+    fl_sum0 = {ACC_W{1'b0}};
+    fl_sum1 = {ACC_W{1'b0}};
+    for (k = 0; k < 8; k = k + 1) begin
+      if (fl_valid_q[k] && !fl_pool_q[k])
+        fl_sum0 = fl_sum0 + {{(ACC_W - 5) {1'b0}}, fl_total_q[5*k+:5]};
+      if (fl_valid_q[k] && fl_pool_q[k])
+        fl_sum1 = fl_sum1 + {{(ACC_W - 5) {1'b0}}, fl_total_q[5*k+:5]};
+    end
+  end
+
+  reg [1:0] fs_vc_q;
+  reg [ACC_W-1:0] fs_sum0_q;
+  reg [ACC_W-1:0] fs_sum1_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fq_q <= {8 * FQ_W{1'b0}};
-      fq_count_q <= 4'd0;
+      fs_vc_q   <= 2'd0;
+      fs_sum0_q <= {ACC_W{1'b0}};
+      fs_sum1_q <= {ACC_W{1'b0}};
     end else if (lc_flush) begin
-      fq_count_q <= 4'd0;
+      fs_sum0_q <= {ACC_W{1'b0}};
+      fs_sum1_q <= {ACC_W{1'b0}};
     end else begin
-      fq_q <= fq_next;
-      fq_count_q <= fq_base + {3'd0, fq_push_a} + {3'd0, fq_push_b};
+      fs_vc_q   <= wb_vc_q;
+      fs_sum0_q <= fl_sum0;
+      fs_sum1_q <= fl_sum1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: return freed slots per VC and pool, up to 31 in one report
+  // ---------------------------------------------------------------------------
+
+  reg [ACC_W-1:0] fr_acc_q[0:7];
+  reg [7:0] fr_nz_q;
+  reg [2:0] fr_ptr_q;
+
+  // Pick from flags registered with the counts, to keep the compare off the loop
+  reg fr_valid;
+  reg [2:0] fr_idx;
+  always @(*) begin
+    fr_valid = 1'b0;
+    fr_idx   = fr_ptr_q;
+    for (f = 7; f >= 0; f = f - 1) begin
+      if (fr_nz_q[fr_ptr_q+f[2:0]]) begin
+        fr_valid = 1'b1;
+        fr_idx   = fr_ptr_q + f[2:0];
+      end
+    end
+  end
+
+  reg [4:0] fr_cnt_of[0:7];
+  reg [ACC_W-1:0] fr_next[0:7];
+  reg fr_high;
+  always @(*) begin
+    fr_high = 1'b0;
+    for (f = 0; f < 8; f = f + 1) begin
+      fr_cnt_of[f] = (fr_acc_q[f] > 9'd31) ? 5'd31 : fr_acc_q[f][4:0];
+      fr_next[f] = fr_acc_q[f] -
+          ((fr_valid && (fr_idx == f[2:0])) ? {{(ACC_W - 5) {1'b0}}, fr_cnt_of[f]} : {ACC_W{1'b0}}) +
+          ((f[2:1] == fs_vc_q) ? (f[0] ? fs_sum1_q : fs_sum0_q) : {ACC_W{1'b0}});
+
+      // Hold the parse while any count is past half range. The flag is a cycle late, so up to
+      // four passes of at most 39 slots per pool may still arrive.
+      fr_high = fr_high || fr_acc_q[f][ACC_W-1];
+    end
+  end
+  wire [4:0] fr_cnt = fr_cnt_of[fr_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (f = 0; f < 8; f = f + 1) fr_acc_q[f] <= {ACC_W{1'b0}};
+      fr_nz_q   <= 8'd0;
+      fr_ptr_q  <= 3'd0;
+      fr_full_q <= 1'b0;
+    end else if (lc_flush) begin
+      for (f = 0; f < 8; f = f + 1) fr_acc_q[f] <= {ACC_W{1'b0}};
+      fr_nz_q   <= 8'd0;
+      fr_full_q <= 1'b0;
+    end else begin
+      for (f = 0; f < 8; f = f + 1) begin
+        fr_acc_q[f] <= fr_next[f];
+        fr_nz_q[f]  <= (fr_next[f] != {ACC_W{1'b0}});
+      end
+      if (fr_valid) fr_ptr_q <= fr_idx + 3'd1;
+      fr_full_q <= fr_high;
     end
   end
 
   // Frees stop with the flush that empties the receive buffer
-  assign cn_free_valid = fq_pop && !lc_flush;
-  assign cn_free_vc = {1'b1, fq_q[FQ_W-1-:2]};
-  assign cn_free_pool = fq_q[5];
-  assign cn_free_cnt = fq_q[4:0];
+  assign cn_free_valid = fr_valid && !lc_flush;
+  assign cn_free_vc = {1'b1, fr_idx[2:1]};
+  assign cn_free_pool = fr_idx[0];
+  assign cn_free_cnt = fr_cnt;
 
 endmodule

@@ -14,9 +14,9 @@ module tbl_axi_out_rtrk (
     input wire alloc_last,
     output wire [7:0] alloc_tag,
     output wire alloc_full,
-    input wire [1:0] cpl_valid,
-    input wire [15:0] cpl_tag,
-    input wire [3:0] cpl_resp,
+    input wire [7:0] cpl_valid,
+    input wire [63:0] cpl_tag,
+    input wire [15:0] cpl_resp,
     input wire [3:0] rw_valid,
     input wire [31:0] rw_tag,
     input wire [2047:0] rw_data,
@@ -156,6 +156,24 @@ module tbl_axi_out_rtrk (
     end
   end
 
+  // Decode the completion lanes; a tag is answered at most once in a cycle
+  reg [NUM_TAG-1:0] cpl_hit;
+  reg [2*NUM_TAG-1:0] cpl_hit_resp;
+  integer g;
+  integer l;
+  always @(*) begin
+    for (g = 0; g < NUM_TAG; g = g + 1) begin
+      cpl_hit[g] = 1'b0;
+      cpl_hit_resp[2*g+:2] = 2'd0;
+      for (l = 0; l < 8; l = l + 1) begin
+        if (cpl_valid[l] && (cpl_tag[8*l+:8] == g[7:0])) begin
+          cpl_hit[g] = 1'b1;
+          cpl_hit_resp[2*g+:2] = cpl_hit_resp[2*g+:2] | cpl_resp[2*l+:2];
+        end
+      end
+    end
+  end
+
   // Track completion; a flush completes every open tag with SLVERR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,12 +190,9 @@ module tbl_axi_out_rtrk (
         end else if (al_valid_q && al_tag_q == i[7:0]) begin
           tag_done_q[i] <= al_error_q;
           tag_resp_q[i] <= al_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
-        end else if (cpl_valid[0] && cpl_tag[7:0] == i[7:0]) begin
+        end else if (cpl_hit[i]) begin
           tag_done_q[i] <= 1'b1;
-          tag_resp_q[i] <= cpl_resp[1:0];
-        end else if (cpl_valid[1] && cpl_tag[15:8] == i[7:0]) begin
-          tag_done_q[i] <= 1'b1;
-          tag_resp_q[i] <= cpl_resp[3:2];
+          tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
         if (al_valid_q && al_tag_q == i[7:0]) tag_last_q[i] <= al_last_q;
       end

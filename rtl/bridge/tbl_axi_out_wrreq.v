@@ -258,10 +258,14 @@ module tbl_axi_out_wrreq (
       reg [INFO_W-1:0] info_q;
       wire fill = w_take && (buf_fill_q == n);
       integer k;
+      // Write strobed bytes and clear the rest of the buffer on a piece's first beat, so a
+      // disabled byte lane goes out as zero whatever the manager drove on it
       always @(posedge clk) begin
         if (fill) begin
           for (k = 0; k < 256; k = k + 1) begin
-            if (place_strb[k]) data_q[8*k+:8] <= place_data[8*k+:8];
+            if (place_strb[k] || aw_pstart_q) begin
+              data_q[8*k+:8] <= place_data[8*k+:8] & {8{place_strb[k]}};
+            end
           end
           strb_q <= fill_strb;
           if (piece_end) info_q <= piece_info;

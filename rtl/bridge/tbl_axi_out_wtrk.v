@@ -10,9 +10,9 @@ module tbl_axi_out_wtrk (
     input wire alloc_last,
     output wire [9:0] alloc_tag,
     output wire alloc_full,
-    input wire [1:0] cpl_valid,
-    input wire [19:0] cpl_tag,
-    input wire [3:0] cpl_resp,
+    input wire [7:0] cpl_valid,
+    input wire [79:0] cpl_tag,
+    input wire [15:0] cpl_resp,
     output wire s_axi_bvalid,
     input wire s_axi_bready,
     output wire [5:0] s_axi_bid,
@@ -77,6 +77,24 @@ module tbl_axi_out_wtrk (
     if (al_valid_q) tag_id_q[6*al_tag_q+:6] <= al_id_q;
   end
 
+  // Decode the completion lanes; a tag is answered at most once in a cycle
+  reg [NUM_TAG-1:0] cpl_hit;
+  reg [2*NUM_TAG-1:0] cpl_hit_resp;
+  integer g;
+  integer l;
+  always @(*) begin
+    for (g = 0; g < NUM_TAG; g = g + 1) begin
+      cpl_hit[g] = 1'b0;
+      cpl_hit_resp[2*g+:2] = 2'd0;
+      for (l = 0; l < 8; l = l + 1) begin
+        if (cpl_valid[l] && (cpl_tag[10*l+:10] == g[9:0])) begin
+          cpl_hit[g] = 1'b1;
+          cpl_hit_resp[2*g+:2] = cpl_hit_resp[2*g+:2] | cpl_resp[2*l+:2];
+        end
+      end
+    end
+  end
+
   // Track completion; a flush completes every open piece with SLVERR
   integer i;
   always @(posedge clk or negedge rst_n) begin
@@ -94,12 +112,9 @@ module tbl_axi_out_wtrk (
         end else if (al_valid_q && al_tag_q == i[9:0]) begin
           tag_done_q[i] <= al_error_q;
           tag_resp_q[i] <= al_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
-        end else if (cpl_valid[0] && cpl_tag[9:0] == i[9:0]) begin
+        end else if (cpl_hit[i]) begin
           tag_done_q[i] <= 1'b1;
-          tag_resp_q[i] <= cpl_resp[1:0];
-        end else if (cpl_valid[1] && cpl_tag[19:10] == i[9:0]) begin
-          tag_done_q[i] <= 1'b1;
-          tag_resp_q[i] <= cpl_resp[3:2];
+          tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
         if (al_valid_q && al_tag_q == i[9:0]) tag_last_q[i] <= al_last_q;
       end

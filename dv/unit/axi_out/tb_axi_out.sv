@@ -229,7 +229,8 @@ module tb_axi_out;
   logic [127:0] vc_pend[4][$];
   logic [127:0] vc_stream[4][$];
   int unsigned vc_pos[4];
-  free_t free_exp[4][$];
+  free_t free_exp[4][2][$];
+  int unsigned free_left[4][2];
 
   logic st1_valid;
   logic [2:0] st1_vc;
@@ -258,6 +259,13 @@ module tb_axi_out;
   int unsigned stream_made;
   int unsigned drain_rows;
   int unsigned drain_cycles;
+  int unsigned end_at;
+  int unsigned busy_rows;
+  int unsigned busy_cycles;
+  int unsigned rows_served;
+  int unsigned rows_multi;
+  int unsigned parse_splits;
+  int unsigned vc_msg_left[4];
   bit drain_strict;
   int unsigned stream_rows[2];
   int unsigned stream_first[2];
@@ -374,6 +382,10 @@ module tb_axi_out;
           if (b >= lane_lo && b <= lane_hi) w.strb[b] = full_lanes || (urand(4) != 0);
         end
         if (!stream_on && urand(4) == 0) w.strb = w.strb | (64'(urand(1 << 16)) << urand(48));
+        // Drive unknown data on the byte lanes whose strobe is clear
+        for (int b = 0; b < 64; b++) begin
+          if (!w.strb[b]) w.data[8*b+:8] = 8'bx;
+        end
         w.last = (i == rq.len);
         wb.push_back(w);
         if (!fixed) begin
@@ -488,6 +500,12 @@ module tb_axi_out;
     stream_made = 0;
     drain_rows = 0;
     drain_cycles = 0;
+    end_at = 0;
+    busy_rows = 0;
+    busy_cycles = 0;
+    rows_served = 0;
+    rows_multi = 0;
+    parse_splits = 0;
     drain_strict = $test$plusargs("drain");
     stream_rows = '{0, 0};
     flush_at = 3000 + urand(2000);
@@ -609,8 +627,13 @@ module tb_axi_out;
       tail_on   <= 1'b1;
       $display("tb_axi_out: cycle %0d, single writes on an idle port with reused tags", cycle);
     end
-    if (tail_on && bursts_done == bursts_total && tail_made == TAIL) begin
+    // Let the last frees drain before the final checks
+    if (tail_on && bursts_done == bursts_total && tail_made == TAIL && end_at == 0) begin
+      end_at <= cycle + 20;
+    end
+    if (end_at != 0 && cycle == end_at) begin
       check_isolation();
+      check_all_freed();
       finish_test();
     end
     if (cycle == WATCHDOG) begin
@@ -652,14 +675,34 @@ module tb_axi_out;
   // Rows must drain at one per cycle while answers wait; checked only with +drain
   task automatic check_drain();
     real rate;
+    real busy_rate;
     rate = (drain_cycles == 0) ? 0.0 : real'(drain_rows) / real'(drain_cycles);
+    busy_rate = (busy_cycles == 0) ? 0.0 : real'(busy_rows) / real'(busy_cycles);
+    $display("tb_axi_out: %0d response rows served, %0d with three or more message starts",
+             rows_served, rows_multi);
+    $display("tb_axi_out: %0d parse passes split where two answers write one bank", parse_splits);
     $display(
-        "tb_axi_out: response rows drained %0d in %0d cycles with rows waiting (%0.2f per cycle)",
+        "tb_axi_out: stream phase drained %0d rows in %0d cycles with rows waiting (%0.3f per cycle, target 1)",
         drain_rows, drain_cycles, rate);
+    $display(
+        "tb_axi_out: random phase drained %0d rows in %0d ready cycles with rows waiting (%0.3f per cycle, target 1)",
+        busy_rows, busy_cycles, busy_rate);
     if (drain_strict) begin
       checks++;
       if (drain_cycles == 0 || rate < 0.95) begin
-        $error("response rows drain at %0.2f per cycle, expected one per cycle", rate);
+        $error("stream phase: response rows drain at %0.3f per cycle, expected one per cycle",
+               rate);
+        errors++;
+      end
+      checks++;
+      if (busy_cycles == 0 || busy_rate < 0.95) begin
+        $error("random phase: response rows drain at %0.3f per cycle, expected one per cycle",
+               busy_rate);
+        errors++;
+      end
+      checks++;
+      if (rows_multi == 0) begin
+        $error("no response row had three or more message starts");
         errors++;
       end
     end
@@ -1050,7 +1093,16 @@ module tb_axi_out;
       piece_sent[k] = 1'b1;
       asm_slots[s].delete();
     end
-    for (int i = 0; i < n; i++) asm_slots[s].push_back(ob_src_row[1024*s+128*i+:128]);
+    // Every slot that leaves the bridge must be fully defined
+    for (int i = 0; i < n; i++) begin
+      checks++;
+      if ($isunknown(ob_src_row[1024*s+128*i+:128])) begin
+        $error("source %0d: slot %0d of a row has unknown bits: %h", s, i,
+               ob_src_row[1024*s+128*i+:128]);
+        errors++;
+      end
+      asm_slots[s].push_back(ob_src_row[1024*s+128*i+:128]);
+    end
     if (ob_src_eom[s]) begin
       asm_open[s] = 1'b0;
       check_msg(s);
@@ -1118,6 +1170,19 @@ module tb_axi_out;
                  asm_slots[s][2], strb[255:128]);
           errors++;
         end
+        // Bytes whose strobe is clear must be sent as zero
+        for (int d = 0; d < pc.len; d++) begin
+          checks++;
+          for (int b = 0; b < 16; b++) begin
+            if (!strb[16*d+b] && asm_slots[s][1+nstrb+d][8*b+:8] !== 8'h00) begin
+              $error("source %0d write piece %0d: data slot %0d byte %0d is %h without strobe", s,
+                     k, d, b, asm_slots[s][1+nstrb+d][8*b+:8]);
+              errors++;
+              d = pc.len;
+              break;
+            end
+          end
+        end
         for (int d = 0; d < pc.len; d++) begin
           for (int b = 0; b < 16; b++) begin
             if (strb[16*d+b] && asm_slots[s][1+nstrb+d][8*b+:8] !== pc.data[8*(16*(first_slot+d)+b)+:8])
@@ -1164,7 +1229,10 @@ module tb_axi_out;
         vc_stream[v].delete();
         vc_pend_end[v].delete();
         vc_stream_end[v].delete();
-        free_exp[v].delete();
+        free_exp[v][0].delete();
+        free_exp[v][1].delete();
+        free_left[v]   = '{0, 0};
+        vc_msg_left[v] = 0;
       end
       rsp_wait.delete();
     end else if (lc_flush) begin
@@ -1183,7 +1251,7 @@ module tb_axi_out;
       end
       ob_src_ready <= stream_on ? '1 : 16'($urandom) | 16'($urandom);
 
-      // Frees come back in message order per VC
+      // Frees come back in message order per VC and pool, several messages to a report
       if (cn_free_valid) check_free();
 
       // Move due answers into the VC streams
@@ -1222,10 +1290,18 @@ module tb_axi_out;
         drain_cycles++;
         if (cn_req_valid && cn_req_ready) drain_rows++;
       end
+
+      // Measure the same in the random phase, over the cycles in which the buffer is ready
+      if (gen_on && !stream_on && !tail_on && cn_req_ready && rb_vc_avail[7:4] != 4'd0) begin
+        busy_cycles++;
+        if (cn_req_valid) busy_rows++;
+      end
+      if (u_dut.u_rsp.step_go && !u_dut.u_rsp.pass_done) parse_splits++;
       if (cn_req_valid && cn_req_ready) begin
         int v;
         int first;
         int count;
+        int starts;
         logic [1023:0] row;
         v = cn_req_vc - 4;
         checks++;
@@ -1237,12 +1313,21 @@ module tb_axi_out;
           count = 8 - first;
           if (count > vc_stream[v].size()) count = vc_stream[v].size();
           for (int k = 0; k < 8; k++) row[128*k+:128] = {$urandom, $urandom, $urandom, $urandom};
+          starts = 0;
           for (int k = 0; k < count; k++) begin
             int end_of;
             row[128*(first+k)+:128] = vc_stream[v].pop_front();
             end_of = vc_stream_end[v].pop_front();
             if (end_of >= 0) st1_ends.push_back(end_of);
+            if (vc_msg_left[v] == 0) begin
+              starts++;
+              vc_msg_left[v] = row[128*(first+k)+6+:5];
+            end else begin
+              vc_msg_left[v]--;
+            end
           end
+          rows_served++;
+          if (starts >= 3) rows_multi++;
           vc_pos[v] += count;
           st1_valid <= 1'b1;
           st1_vc <= cn_req_vc;
@@ -1288,26 +1373,55 @@ module tb_axi_out;
     fr.pool = rs.pool;
     fr.total = pc.is_write ? 5'd1 : 5'(1 + pc.len);
     fr.piece = rs.piece;
-    free_exp[v].push_back(fr);
+    free_exp[v][rs.pool].push_back(fr);
   endtask
 
   task automatic check_free();
     int v;
+    int pool;
     free_t fr;
     v = cn_free_vc - 4;
+    pool = cn_free_pool;
     checks++;
-    if (cn_free_vc < 4 || free_exp[v].size() == 0) begin
-      $error("free on VC %0d with no message read", cn_free_vc);
+    if (cn_free_vc < 4) begin
+      $error("free on VC %0d", cn_free_vc);
       errors++;
       return;
     end
-    fr = free_exp[v].pop_front();
-    if (cn_free_pool != fr.pool || cn_free_cnt != fr.total) begin
-      $error("free on VC %0d: pool %0d count %0d, expected %0d %0d", cn_free_vc, cn_free_pool,
-             cn_free_cnt, fr.pool, fr.total);
-      errors++;
+    free_left[v][pool] += cn_free_cnt;
+
+    // Retire the messages that the report covers; each must have been read whole
+    while (free_exp[v][pool].size() > 0 && free_exp[v][pool][0].total <= free_left[v][pool]) begin
+      fr = free_exp[v][pool].pop_front();
+      free_left[v][pool] -= fr.total;
+      if (!piece_seen[fr.piece]) begin
+        $error("free on VC %0d pool %0d covers piece %0d before it was read", cn_free_vc, pool,
+               fr.piece);
+        errors++;
+      end
+      piece_freed[fr.piece] = 1'b1;
     end
-    piece_freed[fr.piece] = 1'b1;
+    if (free_left[v][pool] != 0 &&
+        (free_exp[v][pool].size() == 0 || !piece_seen[free_exp[v][pool][0].piece])) begin
+      $error("free on VC %0d pool %0d: %0d slots more than the messages read", cn_free_vc, pool,
+             free_left[v][pool]);
+      errors++;
+      free_left[v][pool] = 0;
+    end
+  endtask
+
+  // Every message read must have been freed once traffic stops
+  task automatic check_all_freed();
+    for (int v = 0; v < 4; v++) begin
+      for (int pool = 0; pool < 2; pool++) begin
+        checks++;
+        if (free_exp[v][pool].size() != 0 || free_left[v][pool] != 0) begin
+          $error("VC %0d pool %0d: %0d messages not freed, %0d slots over", 4 + v, pool,
+                 free_exp[v][pool].size(), free_left[v][pool]);
+          errors++;
+        end
+      end
+    end
   endtask
 
   // A flush completes every sent piece with SLVERR, but for those already handed over
@@ -1333,7 +1447,10 @@ module tb_axi_out;
       vc_stream[v].delete();
       vc_pend_end[v].delete();
       vc_stream_end[v].delete();
-      free_exp[v].delete();
+      free_exp[v][0].delete();
+      free_exp[v][1].delete();
+      free_left[v]   = '{0, 0};
+      vc_msg_left[v] = 0;
     end
     rsp_wait.delete();
     st1_ends.delete();
