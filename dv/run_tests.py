@@ -82,7 +82,7 @@ def simulate(args, test):
     seed_value = seed[0].split("=", 1)[1] if seed else "1"
     if test["sim"] == "verilator":
         cmd = [os.path.join(out, "sim"), "+verilator+seed+%s" % seed_value,
-               "+verilator+rand+reset+2"] + [
+               "+verilator+rand+reset+2", "+verilator+error+limit+1000"] + [
                    p for p in test["plusargs"] if p.startswith("+")]
         if args.coverage:
             cmd.append("+verilator+coverage+file+%s" % os.path.join(
@@ -126,7 +126,7 @@ def main():
         key = (test["top"], test["sim"])
         builds.setdefault(key, test)
     build_ok = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
         futures = {pool.submit(build, args, test): key for key, test in builds.items()}
         for future in concurrent.futures.as_completed(futures):
             key = futures[future]
