@@ -12,7 +12,7 @@ MODEL_CC ?= cc -O2 -mcx16
 
 export HOUSE_SIM_RUN HOUSE_SIM_LINT
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model mutants clean
 
 all: lint elab test
 
@@ -47,6 +47,10 @@ model:
 	  $(MODEL_CC) -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD_DIR)/model/$$name; \
 	done
+
+# Mutant campaign on the unit tests, run outside CI
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR)/mutants
 
 clean:
 	rm -rf $(BUILD_DIR)
