@@ -45,7 +45,14 @@ module tbl_axi_in_chk (
     input logic [3:0] iq_cnt,
     input logic bq_valid,
     input logic [8:0] fl_cnt,
-    input logic [8:0] fl_resv
+    input logic [8:0] fl_resv,
+    input logic dw_valid,
+    input logic [7:0] dw_idx,
+    input logic tk_valid,
+    input logic [7:0] tk_txn,
+    input logic [7:0] pf_cnt,
+    input logic fl_bank,
+    input logic [7:0] fl_head
 );
 
   localparam int MAX_OUTSTANDING = 256;
@@ -243,52 +250,79 @@ module tbl_axi_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fl_cnt <= 9'd256 && fl_resv <= fl_cnt)
   else $error("free index list: %0d free, %0d reserved", fl_cnt, fl_resv);
 
+  a_desc_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dw_valid && tk_valid |-> dw_idx[0] != tk_txn[0])
+  else $error("descriptor bank %0d written and read in one cycle", dw_idx[0]);
+
+  a_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_bank == fl_head[0])
+  else $error("registered bank of the next free index is %0d, index %0d", fl_bank, fl_head);
+
+  genvar q;
+  generate
+    for (q = 0; q < 4; q++) begin : g_pf
+      a_prefetch :
+      assert property (@(posedge clk) disable iff (!rst_n) pf_cnt[2*q+:2] <= 2'd2)
+      else $error("response class %0d: descriptor queue over its depth", q);
+    end
+  endgenerate
+
 endmodule
 
 bind tbl_axi_in tbl_axi_in_chk u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .lc_flush       (lc_flush),
+    .clk(clk),
+    .rst_n(rst_n),
+    .lc_flush(lc_flush),
     .cfg_class_limit(cfg_class_limit),
-    .cn_req_valid   (cn_req_valid),
-    .cn_req_vc      (cn_req_vc),
-    .cn_req_ready   (cn_req_ready),
-    .cn_free_valid  (cn_free_valid),
-    .cn_free_vc     (cn_free_vc),
-    .cn_free_cnt    (cn_free_cnt),
-    .ib_src_valid   (ib_src_valid),
-    .ib_src_ready   (ib_src_ready),
-    .ib_src_row     (ib_src_row),
-    .ib_src_nslots  (ib_src_nslots),
-    .ib_src_eom     (ib_src_eom),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_awid     (m_axi_awid),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_awsize   (m_axi_awsize),
-    .m_axi_awburst  (m_axi_awburst),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_bid      (m_axi_bid),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
-    .m_axi_arid     (m_axi_arid),
-    .m_axi_araddr   (m_axi_araddr),
-    .m_axi_arlen    (m_axi_arlen),
-    .m_axi_arsize   (m_axi_arsize),
-    .m_axi_arburst  (m_axi_arburst),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rready   (m_axi_rready),
-    .m_axi_rid      (m_axi_rid),
-    .m_axi_rlast    (m_axi_rlast),
-    .iq_cnt         ({2'd0, u_issue.iq_cnt_q}),
-    .bq_valid       (bq_valid),
-    .fl_cnt         (u_txn.fl_cnt_q),
-    .fl_resv        (u_txn.fl_resv_q)
+    .cn_req_valid(cn_req_valid),
+    .cn_req_vc(cn_req_vc),
+    .cn_req_ready(cn_req_ready),
+    .cn_free_valid(cn_free_valid),
+    .cn_free_vc(cn_free_vc),
+    .cn_free_cnt(cn_free_cnt),
+    .ib_src_valid(ib_src_valid),
+    .ib_src_ready(ib_src_ready),
+    .ib_src_row(ib_src_row),
+    .ib_src_nslots(ib_src_nslots),
+    .ib_src_eom(ib_src_eom),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .iq_cnt({2'd0, u_issue.iq_cnt_q}),
+    .bq_valid(bq_valid),
+    .fl_cnt(u_txn.fl_cnt_q),
+    .fl_resv(u_txn.fl_resv_q),
+    .dw_valid(dw_valid),
+    .dw_idx(dw_idx),
+    .tk_valid(tk_valid),
+    .tk_txn(tk_txn),
+    .pf_cnt({
+      u_rsp.g_em[3].pf_cnt_q, u_rsp.g_em[2].pf_cnt_q, u_rsp.g_em[1].pf_cnt_q, u_rsp.g_em[0].pf_cnt_q
+    }),
+    .fl_bank(fl_head_bank),
+    .fl_head(fl_head0)
 );

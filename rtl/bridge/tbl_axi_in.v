@@ -60,10 +60,14 @@ module tbl_axi_in (
   wire [3:0] ib_unused_avail = rb_vc_avail[7:4];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam integer DEC_W = 20;
+
   wire [1023:0] hd_row;
+  wire [8*DEC_W-1:0] hd_dec;
   wire [2:0] hd_fst;
   wire [3:0] hd_end;
   wire [3:0] vc_rows;
+  wire [3:0] vc_last;
   wire [1:0] pr_vc;
   wire [1:0] pr_vc_next;
   wire pr_pop;
@@ -85,6 +89,7 @@ module tbl_axi_in (
   wire rq_abort2_read;
   wire [1:0] bq_free;
   wire bq_valid;
+  wire bq_pend;
   wire bq_read;
   wire [1:0] bq_class;
   wire [1:0] bq_port;
@@ -98,6 +103,7 @@ module tbl_axi_in (
   wire [255:0] bq_strb;
   wire [7:0] fl_head0;
   wire [7:0] fl_head1;
+  wire fl_head_bank;
   wire al_valid;
   wire al_read;
   wire al_two;
@@ -116,6 +122,7 @@ module tbl_axi_in (
   wire sw_valid;
   wire [7:0] sw_idx;
   wire [31:0] ls_ready;
+  wire [31:0] ls_bank;
   wire tk_valid;
   wire [4:0] tk_list;
   wire [7:0] tk_txn;
@@ -128,7 +135,9 @@ module tbl_axi_in (
   wire [7:0] rt_idx1;
   wire rt_two;
 
-  tbl_axi_in_fetch u_fetch (
+  tbl_axi_in_fetch #(
+      .DEC_W(DEC_W)
+  ) u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
       .lc_flush     (lc_flush),
@@ -153,19 +162,25 @@ module tbl_axi_in (
       .fr_add0      (fr_add0),
       .fr_add1      (fr_add1),
       .hd_row       (hd_row),
+      .hd_dec       (hd_dec),
       .hd_fst       (hd_fst),
       .hd_end       (hd_end),
-      .vc_rows      (vc_rows)
+      .vc_rows      (vc_rows),
+      .vc_last      (vc_last)
   );
 
-  tbl_axi_in_req u_req (
+  tbl_axi_in_req #(
+      .DEC_W(DEC_W)
+  ) u_req (
       .clk            (clk),
       .rst_n          (rst_n),
       .lc_flush       (lc_flush),
       .hd_row         (hd_row),
+      .hd_dec         (hd_dec),
       .hd_fst         (hd_fst),
       .hd_end         (hd_end),
       .vc_rows        (vc_rows),
+      .vc_last        (vc_last),
       .pr_vc          (pr_vc),
       .pr_vc_next     (pr_vc_next),
       .pr_pop         (pr_pop),
@@ -187,6 +202,7 @@ module tbl_axi_in (
       .rq_abort2_read (rq_abort2_read),
       .bq_free        (bq_free),
       .bq_valid       (bq_valid),
+      .bq_pend        (bq_pend),
       .bq_read        (bq_read),
       .bq_class       (bq_class),
       .bq_port        (bq_port),
@@ -277,6 +293,7 @@ module tbl_axi_in (
       .al_two         (al_two),
       .fl_head0       (fl_head0),
       .fl_head1       (fl_head1),
+      .fl_head_bank   (fl_head_bank),
       .ap_valid       (ap_valid),
       .ap_list        (ap_list),
       .ap_txn         (ap_txn),
@@ -292,6 +309,7 @@ module tbl_axi_in (
       .sw_valid       (sw_valid),
       .sw_idx         (sw_idx),
       .ls_ready       (ls_ready),
+      .ls_bank        (ls_bank),
       .tk_valid       (tk_valid),
       .tk_list        (tk_list),
       .tk_txn         (tk_txn),
@@ -317,12 +335,15 @@ module tbl_axi_in (
       .lc_flush     (lc_flush),
       .cfg_die_id   (cfg_die_id),
       .dw_valid     (dw_valid),
+      .dw_pend      (bq_pend),
+      .dw_bank      (fl_head_bank),
       .dw_idx       (dw_idx),
       .dw_data      (dw_data),
       .sw_valid     (sw_valid),
       .sw_idx       (sw_idx),
       .m_axi_rdata  (m_axi_rdata),
       .ls_ready     (ls_ready),
+      .ls_bank      (ls_bank),
       .tk_valid     (tk_valid),
       .tk_list      (tk_list),
       .tk_txn       (tk_txn),

@@ -1,6 +1,8 @@
 // Inbound bridge receive buffer consumer
 
-module tbl_axi_in_fetch (
+module tbl_axi_in_fetch #(
+    parameter integer DEC_W = 20
+) (
     input wire clk,
     input wire rst_n,
     input wire lc_flush,
@@ -25,10 +27,16 @@ module tbl_axi_in_fetch (
     input wire [5:0] fr_add0,
     input wire [5:0] fr_add1,
     output wire [1023:0] hd_row,
+    output wire [8*DEC_W-1:0] hd_dec,
     output wire [2:0] hd_fst,
     output wire [3:0] hd_end,
-    output wire [3:0] vc_rows
+    output wire [3:0] vc_rows,
+    output wire [3:0] vc_last
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NVC = 4;
   localparam integer DEPTH = 4;
@@ -39,6 +47,7 @@ module tbl_axi_in_fetch (
 
   // Keep landing rows in flops, since a row is written and read in one cycle
   reg [NVC*DEPTH*1024-1:0] rq_row_q;
+  reg [8*DEC_W-1:0] rq_dec_q[0:NVC*DEPTH-1];
   reg [2:0] rq_fst_q[0:NVC*DEPTH-1];
   reg [3:0] rq_end_q[0:NVC*DEPTH-1];
   reg [1:0] rq_rd_q[0:NVC-1];
@@ -148,10 +157,75 @@ module tbl_axi_in_fetch (
     end
   end
 
-  // Store rows and head positions
+  // Decode every slot as a header as the row lands, so the parser only selects
+  reg [8*DEC_W-1:0] ld_dec;
+  reg [127:0] ld_hdr;
+  reg [7:0] ld_read;
+  reg [7:0] ld_write;
+  reg [7:0] ld_partial;
+  reg [7:0] ld_ok;
+  reg [4:0] ld_len;
+  reg [4:0] ld_ext;
+  reg [1:0] ld_nstrb;
+  reg [4:0] ld_total[0:7];
+  reg [4:0] ld_next[0:7];
+  reg [4:0] ld_epos[0:7];
+  reg [5:0] ld_epos_w;
+  reg [2:0] ld_at;
+  reg ld_cont;
+  reg [63:0] ld_join;
+  integer k;
+  integer j;
+  always @* begin
+    for (k = 0; k < 8; k = k + 1) begin
+      ld_hdr = rb_rsp_row[128*k+:128];
+      ld_read[k] = (ld_hdr[TBL_H_OP_LSB+:2] == TBL_OP_RD_REQ);
+      ld_write[k] = (ld_hdr[TBL_H_OP_LSB+:2] == TBL_OP_WR_REQ);
+      ld_partial[k] = ld_write[k] && ld_hdr[TBL_H_PARTIAL];
+      ld_len = ld_hdr[TBL_H_LEN_LSB+:5];
+      ld_ext = ld_read[k] ? ld_hdr[TBL_H_RLEN_LSB+:5] : ld_len;
+      ld_nstrb = ld_hdr[TBL_H_PARTIAL] ? ((ld_len > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
+      ld_total[k] = 5'd1 + {3'd0, ld_nstrb} + ld_len;
+      ld_next[k] = k[4:0] + ld_total[k];
+      ld_epos_w = {2'd0, ld_hdr[TBL_H_ADDR_LSB+4+:4]} + {1'b0, ld_ext};
+      ld_ok[k] = (ld_ext != 5'd0) && (ld_epos_w <= 6'd16);
+      ld_epos[k] = ld_ok[k] ? ld_epos_w[4:0] : {1'b0, ld_hdr[TBL_H_ADDR_LSB+4+:4]} + 5'd1;
+    end
+
+    // Compare every later slot with each slot while the header positions are still being added
+    for (k = 0; k < 8; k = k + 1) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        ld_join[8*k+j] = (j > k) && ld_ok[j] && !ld_partial[k] && !ld_partial[j] &&
+            (ld_read[j] || ld_write[j]) && (ld_read[j] == ld_read[k]) &&
+            (rb_rsp_row[128*j+TBL_H_PORT_LSB+:2] == rb_rsp_row[128*k+TBL_H_PORT_LSB+:2]) &&
+            (rb_rsp_row[128*j+TBL_H_SRC_DIE_LSB+:8] == rb_rsp_row[128*k+TBL_H_SRC_DIE_LSB+:8]) &&
+            (rb_rsp_row[128*j+TBL_H_ADDR_LSB+8+:40] == rb_rsp_row[128*k+TBL_H_ADDR_LSB+8+:40]) &&
+            ({1'b0, rb_rsp_row[128*j+TBL_H_ADDR_LSB+4+:4]} == ld_epos[k]);
+      end
+    end
+
+    // Mark headers whose next header in the row continues the same burst
+    for (k = 0; k < 8; k = k + 1) begin
+      ld_at = ld_next[k][2:0];
+      ld_cont = (ld_next[k] < 5'd8) && ld_join[{k[2:0], ld_at}];
+      ld_dec[DEC_W*k+:DEC_W] = {
+        ld_cont,
+        ld_ok[k],
+        ld_partial[k],
+        ld_write[k],
+        ld_read[k],
+        ld_epos[k],
+        ld_total[k],
+        ld_next[k]
+      };
+    end
+  end
+
+  // Store rows, their decode and head positions
   always @(posedge clk) begin
     if (rq_push) begin
       rq_row_q[1024*{rq_push_vc, rq_wr_q[rq_push_vc]}+:1024] <= rb_rsp_row;
+      rq_dec_q[{rq_push_vc, rq_wr_q[rq_push_vc]}] <= ld_dec;
       rq_fst_q[{rq_push_vc, rq_wr_q[rq_push_vc]}] <= rb_rsp_first;
       rq_end_q[{rq_push_vc, rq_wr_q[rq_push_vc]}] <= {1'b0, rb_rsp_first} + rb_rsp_count;
     end
@@ -162,8 +236,24 @@ module tbl_axi_in_fetch (
   // Return slots per VC and pool
   // ---------------------------------------------------------------------------
 
-  reg [7:0] fr_acc_q[0:2*NVC-1];
+  reg [7:0] fr_acc_q  [0:2*NVC-1];
   reg [2:0] fr_ptr_q;
+
+  // Register the parser's returns a cycle before they are added, to keep the parse off this path
+  reg [5:0] fr_add0_q;
+  reg [5:0] fr_add1_q;
+  reg [1:0] fr_vc_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_add0_q <= 6'd0;
+      fr_add1_q <= 6'd0;
+      fr_vc_q   <= 2'd0;
+    end else begin
+      fr_add0_q <= lc_flush ? 6'd0 : fr_add0;
+      fr_add1_q <= lc_flush ? 6'd0 : fr_add1;
+      fr_vc_q   <= pr_vc;
+    end
+  end
 
   reg fr_valid;
   reg [2:0] fr_idx;
@@ -191,7 +281,7 @@ module tbl_axi_in_fetch (
     end else begin
       for (f = 0; f < 2 * NVC; f = f + 1) begin
         fr_acc_q[f] <= fr_acc_q[f] - ((fr_valid && (fr_idx == f[2:0])) ? {3'd0, fr_cnt} : 8'd0) +
-            ((f[2:1] == pr_vc) ? (f[0] ? {2'd0, fr_add1} : {2'd0, fr_add0}) : 8'd0);
+            ((f[2:1] == fr_vc_q) ? (f[0] ? {2'd0, fr_add1_q} : {2'd0, fr_add0_q}) : 8'd0);
       end
       if (fr_valid) fr_ptr_q <= fr_idx + 3'd1;
     end
@@ -217,6 +307,7 @@ module tbl_axi_in_fetch (
 
   // Present the head row of the parsed VC
   assign hd_row = rq_row_q[1024*rq_head_q+:1024];
+  assign hd_dec = rq_dec_q[rq_head_q];
   assign hd_fst = rq_fst_q[rq_head_q];
   assign hd_end = rq_end_q[rq_head_q];
 
@@ -224,6 +315,7 @@ module tbl_axi_in_fetch (
   generate
     for (g = 0; g < NVC; g = g + 1) begin : g_rows
       assign vc_rows[g] = (rq_cnt_q[g] != 3'd0);
+      assign vc_last[g] = (rq_cnt_q[g] == 3'd1) && !(rq_push && (rq_push_vc == g));
     end
   endgenerate
 

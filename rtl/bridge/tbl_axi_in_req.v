@@ -1,13 +1,17 @@
 // Inbound bridge request parser
 
-module tbl_axi_in_req (
+module tbl_axi_in_req #(
+    parameter integer DEC_W = 20
+) (
     input wire clk,
     input wire rst_n,
     input wire lc_flush,
     input wire [1023:0] hd_row,
+    input wire [8*DEC_W-1:0] hd_dec,
     input wire [2:0] hd_fst,
     input wire [3:0] hd_end,
     input wire [3:0] vc_rows,
+    input wire [3:0] vc_last,
     output wire [1:0] pr_vc,
     output wire [1:0] pr_vc_next,
     output wire pr_pop,
@@ -29,6 +33,7 @@ module tbl_axi_in_req (
     output wire [1:0] rq_abort2_class,
     output wire rq_abort2_read,
     output wire bq_valid,
+    output wire bq_pend,
     output wire bq_read,
     output wire [1:0] bq_class,
     output wire [1:0] bq_port,
@@ -75,6 +80,7 @@ module tbl_axi_in_req (
 
   // Hold the open burst
   reg bu_open_q;
+  reg [1:0] bu_class_q;
   reg bu_read_q;
   reg bu_partial_q;
   reg [1:0] bu_port_q;
@@ -125,12 +131,14 @@ module tbl_axi_in_req (
   reg [7:0] hd_skip;
   reg [7:0] hd_partial;
   reg [7:0] hd_ok;
+  reg [7:0] hd_cont;
   reg [7:0] hd_pool;
   reg [7:0] hd_blk_eq;
   reg [4:0] hd_len[0:7];
   reg [4:0] hd_ext[0:7];
   reg [1:0] hd_nstrb[0:7];
   reg [4:0] hd_total[0:7];
+  reg [4:0] hd_next[0:7];
   reg [3:0] hd_spos[0:7];
   reg [4:0] hd_epos[0:7];
   reg [1:0] hd_port[0:7];
@@ -138,25 +146,27 @@ module tbl_axi_in_req (
   reg [39:0] hd_blk[0:7];
   reg [9:0] hd_tag[0:7];
   reg [15:0] hd_mask[0:7];
-  reg [5:0] hd_epos_w;
+  reg [DEC_W-1:0] hd_slot_dec;
   reg [127:0] hd;
   integer k;
   integer b;
   always @* begin
     for (k = 0; k < 8; k = k + 1) begin
       hd = pr_row[128*k+:128];
-      hd_read[k] = (hd[TBL_H_OP_LSB+:2] == TBL_OP_RD_REQ);
-      hd_write[k] = (hd[TBL_H_OP_LSB+:2] == TBL_OP_WR_REQ);
+      hd_slot_dec = hd_dec[DEC_W*k+:DEC_W];
+      hd_next[k] = hd_slot_dec[4:0];
+      hd_total[k] = hd_slot_dec[9:5];
+      hd_epos[k] = hd_slot_dec[14:10];
+      hd_read[k] = hd_slot_dec[15];
+      hd_write[k] = hd_slot_dec[16];
+      hd_partial[k] = hd_slot_dec[17];
+      hd_ok[k] = hd_slot_dec[18];
+      hd_cont[k] = hd_slot_dec[19];
       hd_skip[k] = !hd_read[k] && !hd_write[k];
-      hd_partial[k] = hd_write[k] && hd[TBL_H_PARTIAL];
       hd_len[k] = hd[TBL_H_LEN_LSB+:5];
       hd_ext[k] = hd_read[k] ? hd[TBL_H_RLEN_LSB+:5] : hd[TBL_H_LEN_LSB+:5];
       hd_nstrb[k] = hd[TBL_H_PARTIAL] ? ((hd_len[k] > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
-      hd_total[k] = 5'd1 + {3'd0, hd_nstrb[k]} + hd_len[k];
       hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
-      hd_epos_w = {2'd0, hd_spos[k]} + {1'b0, hd_ext[k]};
-      hd_ok[k] = (hd_ext[k] != 5'd0) && (hd_epos_w <= 6'd16);
-      hd_epos[k] = hd_ok[k] ? hd_epos_w[4:0] : {1'b0, hd_spos[k]} + 5'd1;
       hd_pool[k] = hd[TBL_H_POOL];
       hd_port[k] = hd[TBL_H_PORT_LSB+:2];
       hd_die[k] = hd[TBL_H_SRC_DIE_LSB+:8];
@@ -165,7 +175,7 @@ module tbl_axi_in_req (
       hd_tag[k] = hd[TBL_H_TAG_LSB+:10];
       for (b = 0; b < 16; b = b + 1) begin
         hd_mask[k][b] = hd_write[k] && !hd_partial[k] && hd_ok[k] && (b >= hd_spos[k]) &&
-            (b < hd_epos_w);
+            (b < hd_epos[k]);
       end
     end
   end
@@ -179,10 +189,10 @@ module tbl_axi_in_req (
   wire [5:0] pa_p1 = {3'd0, pr_fst} + {1'b0, pr_rem_q};
   wire pa_h1 = pr_run && (pa_p1 < {2'd0, pr_end});
   wire [2:0] pa_i1 = pa_p1[2:0];
-  wire [5:0] pa_p2 = pa_p1 + {1'b0, hd_total[pa_i1]};
+  wire [5:0] pa_p2 = {1'b0, hd_next[pa_i1]};
   wire pa_h2 = pa_h1 && (pa_p2 < {2'd0, pr_end});
   wire [2:0] pa_i2 = pa_p2[2:0];
-  wire [5:0] pa_p3 = pa_p2 + {1'b0, hd_total[pa_i2]};
+  wire [5:0] pa_p3 = {1'b0, hd_next[pa_i2]};
 
   // Count strobe slots still due
   wire [1:0] pa_cs = (pr_strb_left_q == 2'd0) ? 2'd0 :
@@ -195,7 +205,7 @@ module tbl_axi_in_req (
 
   // Join or open with the first header
   wire pa_res1 = rq_class_ok[pr_vc_q] && (hd_read[pa_i1] ? rq_idx_ok_rd : rq_idx_ok_wr);
-  wire pa_m1 = bu_open_q && !bu_partial_q && !hd_skip[pa_i1] && hd_ok[pa_i1] && !hd_partial[pa_i1] &&
+  wire pa_m1 = bu_open_q && (bu_class_q == pr_vc_q) && !bu_partial_q && !hd_skip[pa_i1] && hd_ok[pa_i1] && !hd_partial[pa_i1] &&
       (hd_read[pa_i1] == bu_read_q) && (hd_port[pa_i1] == bu_port_q) &&
       (hd_die[pa_i1] == bu_die_q) && hd_blk_eq[pa_i1] && ({1'b0, hd_spos[pa_i1]} == bu_end_q) &&
       (bu_nmsg_q != MAX_MSGS[4:0]);
@@ -207,10 +217,7 @@ module tbl_axi_in_req (
 
   // Join or open with the second header
   wire pa_res2 = rq_class_ok[pr_vc_q] && (hd_read[pa_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
-  wire pa_same12 = hd_ok[pa_i2] && !hd_skip[pa_i2] && !hd_partial[pa_i2] && !hd_partial[pa_i1] &&
-      (hd_read[pa_i2] == hd_read[pa_i1]) && (hd_port[pa_i2] == hd_port[pa_i1]) &&
-      (hd_die[pa_i2] == hd_die[pa_i1]) && (hd_blk[pa_i2] == hd_blk[pa_i1]) &&
-      ({1'b0, hd_spos[pa_i2]} == hd_epos[pa_i1]);
+  wire pa_same12 = hd_cont[pa_i1];
   wire pa_m2_old = pa_m1 && pa_same12 && (bu_nmsg_q + 5'd1 != MAX_MSGS[4:0]);
   wire pa_m2_new = pa_open1 && pa_same12;
   wire pa_blk2 = hd_partial[pa_i2] && pa_cs_any;
@@ -517,7 +524,7 @@ module tbl_axi_in_req (
         16'd0;
     sb_mask_new_q <= pa_opened ? n_mask : 16'd0;
     sb_read_q <= bu_read_q;
-    sb_class_q <= pr_vc_q;
+    sb_class_q <= bu_class_q;
     sb_port_q <= bu_port_q;
     sb_die_q <= bu_die_q;
     sb_blk_q <= bu_blk_q;
@@ -596,8 +603,11 @@ module tbl_axi_in_req (
   // ---------------------------------------------------------------------------
 
   assign pr_vc = pr_vc_q;
-  assign pr_vc_next = (!lc_flush && pr_switch && (!bu_open_q || pr_idle_close)) ? pr_other_vc :
-      pr_vc_q;
+  // Leave a VC with the pop of its last row, so the next VC parses without a gap. The open
+  // burst keeps its class and is closed by the next header that cannot join it.
+  wire pr_early = pr_pop && (pa_rem == 5'd0) && pr_other && vc_last[pr_vc_q];
+  wire pr_move = !lc_flush && (pr_switch || pr_early);
+  assign pr_vc_next = pr_move ? pr_other_vc : pr_vc_q;
   assign pr_pop = pr_run && (pa_e[3:0] == pr_end);
   assign pr_adv = pr_run && !pr_pop && (pa_used != 4'd0);
   assign pr_fst_new = pa_e[2:0];
@@ -619,6 +629,7 @@ module tbl_axi_in_req (
       pr_idle_q <= 3'd0;
       pr_stall_q <= 1'b0;
       bu_open_q <= 1'b0;
+      bu_class_q <= 2'd0;
       bu_read_q <= 1'b0;
       bu_partial_q <= 1'b0;
       bu_port_q <= 2'd0;
@@ -650,7 +661,7 @@ module tbl_axi_in_req (
       pr_stall_q <= pr_run && (pa_used == 4'd0);
 
       // Count turn and idle cycles
-      if (pr_switch && (!bu_open_q || pr_idle_close)) begin
+      if (pr_move) begin
         pr_vc_q   <= pr_other_vc;
         pr_turn_q <= 4'd0;
       end else if (pr_run && !pr_turn_over) begin
@@ -662,6 +673,7 @@ module tbl_axi_in_req (
       // Update the open burst
       if (pa_opened) begin
         bu_open_q <= 1'b1;
+        bu_class_q <= pr_vc_q;
         bu_read_q <= hd_read[pa_io];
         bu_partial_q <= hd_partial[pa_io];
         bu_port_q <= hd_port[pa_io];
@@ -686,7 +698,7 @@ module tbl_axi_in_req (
   assign rq_open_class = pr_vc_q;
   assign rq_open_read = hd_read[pa_io];
   assign rq_abort_valid = lc_flush && bu_open_q;
-  assign rq_abort_class = pr_vc_q;
+  assign rq_abort_class = bu_class_q;
   assign rq_abort_read = bu_read_q;
   assign rq_abort2_valid = lc_flush && sb_close_q;
   assign rq_abort2_class = sb_class_q;
@@ -694,6 +706,7 @@ module tbl_axi_in_req (
 
   // Send the closed burst
   assign bq_valid = sb_close_q && !lc_flush;
+  assign bq_pend = sb_close_q;
   assign bq_read = sb_read_q;
   assign bq_class = sb_class_q;
   assign bq_port = sb_port_q;

@@ -6,12 +6,15 @@ module tbl_axi_in_rsp (
     input wire lc_flush,
     input wire [7:0] cfg_die_id,
     input wire dw_valid,
+    input wire dw_pend,
+    input wire dw_bank,
     input wire [7:0] dw_idx,
     input wire [300:0] dw_data,
     input wire sw_valid,
     input wire [7:0] sw_idx,
     input wire [1023:0] m_axi_rdata,
     input wire [31:0] ls_ready,
+    input wire [31:0] ls_bank,
     output wire tk_valid,
     output wire [4:0] tk_list,
     input wire [7:0] tk_txn,
@@ -58,23 +61,27 @@ module tbl_axi_in_rsp (
   // Load descriptors
   // ---------------------------------------------------------------------------
 
-  localparam integer DESC_RAM_W = 512;
+  localparam integer PF_DEPTH = 2;
 
-  wire [DESC_RAM_W-1:0] ds_rdata;
+  wire [DESC_W-1:0] ds_rdata;
   reg [4:0] ld_ptr_q;
   reg ld_pend_q;
   reg [1:0] ld_class_q;
   reg [7:0] ld_txn_q;
-  wire [NCLS-1:0] nx_valid;
+  reg ld_bank_q;
+  reg ld_flush_q;
+  wire [NCLS-1:0] pf_room;
 
-  // Find lists with a free emitter
+  // Find lists whose class has prefetch room, avoiding the bank that a closed burst may write.
+  // The flush is left out of both terms to keep the input port off the pick, and a read taken
+  // in the flush cycle is marked stale when it lands.
   reg [31:0] ld_cand;
   reg ld_pick_valid;
   reg [4:0] ld_pick;
   integer l;
   always @* begin
     for (l = 0; l < 32; l = l + 1) begin
-      ld_cand[l] = ls_ready[l] && !nx_valid[l%NCLS] && !(ld_pend_q && (ld_class_q == l[1:0]));
+      ld_cand[l] = ls_ready[l] && pf_room[l%NCLS] && !(dw_pend && (ls_bank[l] == dw_bank));
     end
     ld_pick_valid = 1'b0;
     ld_pick = ld_ptr_q;
@@ -86,8 +93,7 @@ module tbl_axi_in_rsp (
     end
   end
 
-  // Yield the RAM to descriptor writes
-  assign tk_valid = ld_pick_valid && !dw_valid && !lc_flush;
+  assign tk_valid = ld_pick_valid;
   assign tk_list  = ld_pick;
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,33 +102,43 @@ module tbl_axi_in_rsp (
       ld_pend_q  <= 1'b0;
       ld_class_q <= 2'd0;
       ld_txn_q   <= 8'd0;
+      ld_bank_q  <= 1'b0;
+      ld_flush_q <= 1'b0;
     end else begin
-      ld_pend_q <= tk_valid;
+      ld_pend_q  <= tk_valid;
+      ld_flush_q <= lc_flush;
       if (tk_valid) begin
         ld_ptr_q   <= ld_pick + 5'd1;
         ld_class_q <= ld_pick[1:0];
         ld_txn_q   <= tk_txn;
+        ld_bank_q  <= tk_txn[0];
       end
     end
   end
 
-  // Leave the upper macro bits unused, since the RAM is two macros wide
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DESC_RAM_W-DESC_W-1:0] ds_pad = ds_rdata[DESC_RAM_W-1:DESC_W];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Split descriptors over two banks by index, so a write and a read share a cycle
+  wire [2*DESC_W-1:0] ds_bank_rdata;
+  genvar gd;
+  generate
+    for (gd = 0; gd < 2; gd = gd + 1) begin : g_desc
+      wire ds_write = dw_valid && (dw_idx[0] == gd[0]);
+      wire ds_read = tk_valid && (tk_txn[0] == gd[0]);
+      tbl_ram_sp #(
+          .DEPTH(128),
+          .WIDTH(DESC_W),
+          .AW   (7)
+      ) u_desc (
+          .clk  (clk),
+          .ce   (ds_write || ds_read),
+          .we   (ds_write),
+          .addr (ds_write ? dw_idx[7:1] : tk_txn[7:1]),
+          .wdata(dw_data),
+          .rdata(ds_bank_rdata[DESC_W*gd+:DESC_W])
+      );
+    end
+  endgenerate
 
-  tbl_ram_sp #(
-      .DEPTH(256),
-      .WIDTH(DESC_RAM_W),
-      .AW   (8)
-  ) u_desc (
-      .clk  (clk),
-      .ce   (dw_valid || tk_valid),
-      .we   (dw_valid),
-      .addr (dw_valid ? dw_idx : tk_txn),
-      .wdata({{(DESC_RAM_W - DESC_W) {1'b0}}, dw_data}),
-      .rdata(ds_rdata)
-  );
+  assign ds_rdata = ds_bank_rdata[DESC_W*ld_bank_q+:DESC_W];
 
   // ---------------------------------------------------------------------------
   // Stage read data in four banks
@@ -226,6 +242,16 @@ module tbl_axi_in_rsp (
   genvar gc;
   generate
     for (gc = 0; gc < NCLS; gc = gc + 1) begin : g_em
+      // Queue descriptors read ahead of the next transaction
+      reg [1:0] pf_cnt_q;
+      reg pf_rd_q;
+      reg pf_wr_q;
+      reg [PF_DEPTH-1:0] pf_stale_q;
+      reg [DESC_W-1:0] pf_desc_q[0:PF_DEPTH-1];
+      reg [7:0] pf_txn_q[0:PF_DEPTH-1];
+      reg [1:0] pf_resp_q[0:PF_DEPTH-1];
+      reg [7:0] pf_sec_q[0:PF_DEPTH-1];
+
       // Hold the next transaction, its beats loaded while the current one is sent
       reg nx_valid_q;
       reg [DESC_W-1:0] nx_desc_q;
@@ -256,7 +282,6 @@ module tbl_axi_in_rsp (
       // Two images, one sent and one loaded
       reg [4095:0] img_q;
 
-      assign nx_valid[gc] = nx_valid_q;
       assign rt_pend[gc] = rt_pend_q;
       assign rt_two_all[gc] = rt_two_q;
       assign rt_idx0_all[8*gc+:8] = rt_idx0_q;
@@ -315,10 +340,12 @@ module tbl_axi_in_rsp (
       wire [8*128-1:0] sh1 = row_shift[0] ? sh2[1*128+:8*128] : sh2[0+:8*128];
       wire [1023:0] row = (cu_row_q == 2'd0) ? {sh1[1023:128], hdr} : sh1;
 
-      wire em_valid = (cu_state_q == EM_EMIT) && !(cu_last_row && cu_last_msg && rt_pend_q) &&
+      // Let the last row go while the previous retire leaves this cycle
+      wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
+      wire em_valid = (cu_state_q == EM_EMIT) && !(cu_last_row && cu_last_msg && rt_busy) &&
           !lc_flush;
       wire em_fire = em_valid && ib_src_ready[gc];
-      wire em_stale_done = (cu_state_q == EM_DONE) && !rt_pend_q;
+      wire em_stale_done = (cu_state_q == EM_DONE) && !rt_busy;
       wire em_done = (em_fire && cu_last_row && cu_last_msg) || em_stale_done;
       wire em_take_next = nx_ready && ((cu_state_q == EM_IDLE) || em_done);
 
@@ -327,7 +354,40 @@ module tbl_axi_in_rsp (
       assign ib_src_nslots[4*gc+:4] = (cu_left > 6'd8) ? 4'd8 : cu_left[3:0];
       assign ib_src_eom[gc] = cu_last_row;
 
-      // Take the next transaction and load its beats
+      // Read ahead while the queue has room for every descriptor in flight
+      wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
+      assign pf_room[gc] = ({1'b0, pf_cnt_q} + {2'd0, pf_load}) < PF_DEPTH[2:0];
+      wire pf_move = (pf_cnt_q != 2'd0) && (!nx_valid_q || em_take_next);
+      wire [DESC_W-1:0] pf_desc = pf_desc_q[pf_rd_q];
+
+      integer pe;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pf_cnt_q <= 2'd0;
+          pf_rd_q <= 1'b0;
+          pf_wr_q <= 1'b0;
+          pf_stale_q <= {PF_DEPTH{1'b0}};
+        end else begin
+          pf_cnt_q <= pf_cnt_q + {1'b0, pf_load} - {1'b0, pf_move};
+          if (pf_load) pf_wr_q <= !pf_wr_q;
+          if (pf_move) pf_rd_q <= !pf_rd_q;
+          for (pe = 0; pe < PF_DEPTH; pe = pe + 1) begin
+            if (lc_flush) pf_stale_q[pe] <= 1'b1;
+            else if (pf_load && (pf_wr_q == pe[0])) pf_stale_q[pe] <= tk_stale || ld_flush_q;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pf_load) begin
+          pf_desc_q[pf_wr_q] <= ds_rdata;
+          pf_txn_q[pf_wr_q]  <= ld_txn_q;
+          pf_resp_q[pf_wr_q] <= tk_resp;
+          pf_sec_q[pf_wr_q]  <= tk_sec;
+        end
+      end
+
+      // Move the queue head to the next transaction and load its beats
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nx_valid_q <= 1'b0;
@@ -339,10 +399,10 @@ module tbl_axi_in_rsp (
           nx_cap_q <= em_gnt[2*gc+:2];
           nx_cap_hi_q <= ld_hi;
           nx_need_q <= nx_need_q & ~em_gnt[2*gc+:2];
-          if (ld_pend_q && (ld_class_q == gc[1:0])) begin
+          if (pf_move) begin
             nx_valid_q <= 1'b1;
-            nx_stale_q <= tk_stale || lc_flush;
-            nx_need_q  <= !ds_rdata[D_READ] ? 2'b00 : ds_rdata[D_TWO] ? 2'b11 : 2'b01;
+            nx_stale_q <= pf_stale_q[pf_rd_q] || lc_flush;
+            nx_need_q  <= !pf_desc[D_READ] ? 2'b00 : pf_desc[D_TWO] ? 2'b11 : 2'b01;
           end else if (em_take_next) begin
             nx_valid_q <= 1'b0;
           end
@@ -351,11 +411,11 @@ module tbl_axi_in_rsp (
       end
 
       always @(posedge clk) begin
-        if (ld_pend_q && (ld_class_q == gc[1:0])) begin
-          nx_desc_q <= ds_rdata[DESC_W-1:0];
-          nx_txn_q  <= ld_txn_q;
-          nx_resp_q <= tk_resp;
-          nx_sec_q  <= tk_sec;
+        if (pf_move) begin
+          nx_desc_q <= pf_desc;
+          nx_txn_q  <= pf_txn_q[pf_rd_q];
+          nx_resp_q <= pf_resp_q[pf_rd_q];
+          nx_sec_q  <= pf_sec_q[pf_rd_q];
         end
       end
 

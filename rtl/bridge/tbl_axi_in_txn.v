@@ -22,6 +22,7 @@ module tbl_axi_in_txn (
     input wire al_two,
     output wire [7:0] fl_head0,
     output wire [7:0] fl_head1,
+    output wire fl_head_bank,
     input wire ap_valid,
     input wire [4:0] ap_list,
     input wire [7:0] ap_txn,
@@ -37,6 +38,7 @@ module tbl_axi_in_txn (
     output wire sw_valid,
     output wire [7:0] sw_idx,
     output wire [31:0] ls_ready,
+    output wire [31:0] ls_bank,
     input wire tk_valid,
     input wire [4:0] tk_list,
     output wire [7:0] tk_txn,
@@ -80,25 +82,61 @@ module tbl_axi_in_txn (
   wire rt_2 = rt_valid ? rt_two : it_two;
   assign it_grant = it_req && !rt_valid;
 
+  // Register each open, and count it against the limits until it reaches the counters
+  reg op_valid_q;
+  reg op_read_q;
+  reg [1:0] op_class_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+      op_read_q  <= 1'b0;
+      op_class_q <= 2'd0;
+    end else begin
+      op_valid_q <= rq_open_valid;
+      op_read_q  <= rq_open_read;
+      op_class_q <= rq_open_class;
+    end
+  end
+
   wire [8:0] fl_avail = fl_cnt_q - fl_resv_q;
-  assign rq_idx_ok_wr = (fl_avail != 9'd0);
-  assign rq_idx_ok_rd = (fl_avail > 9'd1);
+  wire [1:0] op_resv = op_valid_q ? (op_read_q ? 2'd2 : 2'd1) : 2'd0;
+  assign rq_idx_ok_wr = (fl_avail > {7'd0, op_resv});
+  assign rq_idx_ok_rd = (fl_avail > {7'd0, op_resv} + 9'd1);
   assign fl_head0 = fl_mem_q[fl_rd_q];
   assign fl_head1 = fl_mem_q[fl_rd_q+8'd1];
 
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_ok
-      assign rq_class_ok[g] = (cl_cnt_q[g] < cfg_class_limit[9*g+:9]);
+      wire op_here = op_valid_q && (op_class_q == g[1:0]);
+      assign rq_class_ok[g] = ({1'b0, cl_cnt_q[g]} + {9'd0, op_here}) <
+          {1'b0, cfg_class_limit[9*g+:9]};
     end
   endgenerate
 
   wire [8:0] fl_take = al_valid ? (al_two ? 9'd2 : 9'd1) : 9'd0;
   wire [8:0] fl_give = rt_any ? (rt_2 ? 9'd2 : 9'd1) : 9'd0;
-  wire [8:0] fl_resv_add = rq_open_valid ? (rq_open_read ? 9'd2 : 9'd1) : 9'd0;
+  wire [8:0] fl_resv_add = {7'd0, op_resv};
   wire [8:0] fl_resv_sub = (al_valid ? (al_read ? 9'd2 : 9'd1) : 9'd0) +
       (rq_abort_valid ? (rq_abort_read ? 9'd2 : 9'd1) : 9'd0) +
       (rq_abort2_valid ? (rq_abort2_read ? 9'd2 : 9'd1) : 9'd0);
+
+  // Keep the bank of the next free index in a flop, since the descriptor read steers around it
+  reg fl_bank_q;
+  wire [7:0] fl_rd_next = fl_rd_q + fl_take[7:0];
+  reg fl_bank_next;
+  always @* begin
+    fl_bank_next = fl_mem_q[fl_rd_next][0];
+    if (rt_any && (fl_wr_q == fl_rd_next)) fl_bank_next = rt_i0[0];
+    if (rt_any && rt_2 && (fl_wr_q + 8'd1 == fl_rd_next)) fl_bank_next = rt_i1[0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fl_bank_q <= 1'b0;
+    else fl_bank_q <= fl_bank_next;
+  end
+
+  assign fl_head_bank = fl_bank_q;
 
   integer i;
   always @(posedge clk or negedge rst_n) begin
@@ -119,7 +157,7 @@ module tbl_axi_in_txn (
       fl_cnt_q  <= fl_cnt_q + fl_give - fl_take;
       fl_resv_q <= fl_resv_q + fl_resv_add - fl_resv_sub;
       for (i = 0; i < 4; i = i + 1) begin
-        cl_cnt_q[i] <= cl_cnt_q[i] + {8'd0, rq_open_valid && (rq_open_class == i[1:0])} -
+        cl_cnt_q[i] <= cl_cnt_q[i] + {8'd0, op_valid_q && (op_class_q == i[1:0])} -
             {8'd0, rq_abort_valid && (rq_abort_class == i[1:0])} -
             {8'd0, rq_abort2_valid && (rq_abort2_class == i[1:0])} -
             {8'd0, rt_any && (rt_cls == i[1:0])};
@@ -246,6 +284,7 @@ module tbl_axi_in_txn (
   generate
     for (g = 0; g < NLIST; g = g + 1) begin : g_ready
       assign ls_ready[g] = (ls_tot_q[g] != ls_pend_q[g]);
+      assign ls_bank[g]  = ls_rsp_q[g][0];
     end
   endgenerate
 
