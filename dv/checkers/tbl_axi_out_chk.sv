@@ -115,8 +115,9 @@ module tbl_axi_out_chk (
       int unsigned r_len_q[64][$];
       int unsigned r_left[64];
       int unsigned w_open[64];
-      int unsigned w_beats_left;
       int unsigned w_len_q[$];
+      int unsigned w_seen;
+      int unsigned w_early_q[$];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -126,7 +127,8 @@ module tbl_axi_out_chk (
             w_open[i] = 0;
           end
           w_len_q.delete();
-          w_beats_left = 0;
+          w_seen = 0;
+          w_early_q.delete();
         end else begin
           if (s_axi_arvalid[p] && s_axi_arready[p]) begin
             r_len_q[s_axi_arid[6*p+:6]].push_back(s_axi_arlen[8*p+:8] + 1);
@@ -157,15 +159,22 @@ module tbl_axi_out_chk (
             else $error("axi_out port %0d: B for ID %0d with no write open", p, id);
             if (w_open[id] > 0) w_open[id]--;
           end
+          // Match W bursts with AW lengths in order; W may run ahead of its AW
           if (s_axi_wvalid[p] && s_axi_wready[p]) begin
-            if (w_beats_left == 0 && w_len_q.size() > 0) w_beats_left = w_len_q.pop_front();
-            assert (w_beats_left > 0)
-            else $error("axi_out port %0d: W beat taken before its AW", p);
-            if (w_beats_left > 0) begin
-              assert (s_axi_wlast[p] == (w_beats_left == 1))
-              else $error("axi_out port %0d: WLAST disagrees with AWLEN", p);
-              w_beats_left--;
+            w_seen++;
+            if (s_axi_wlast[p]) begin
+              w_early_q.push_back(w_seen);
+              w_seen = 0;
             end
+          end
+          while (w_early_q.size() > 0 && w_len_q.size() > 0) begin
+            automatic int unsigned beats = w_early_q.pop_front();
+            automatic int unsigned expected = w_len_q.pop_front();
+            assert (beats == expected)
+            else
+              $error(
+                  "axi_out port %0d: WLAST after %0d beats, AWLEN gives %0d", p, beats, expected
+              );
           end
         end
       end

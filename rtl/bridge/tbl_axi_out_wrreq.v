@@ -100,17 +100,45 @@ module tbl_axi_out_wrreq (
       .count(aq_count)
   );
 
-  wire [ 5:0] aq_id = aq_head[AQ_W-1-:6];
+  wire [5:0] aq_id = aq_head[AQ_W-1-:6];
   wire [47:0] aq_addr = aq_head[AQ_W-7-:48];
-  wire [ 7:0] aq_len = aq_head[AQ_W-55-:8];
-  wire [ 2:0] aq_size = aq_head[AQ_W-63-:3];
-  wire [ 1:0] aq_burst = aq_head[AQ_W-66-:2];
-  wire [ 1:0] aq_class = aq_head[AQ_W-68-:2];
-  wire [ 7:0] aq_user = aq_head[7:0];
+  wire [7:0] aq_len = aq_head[AQ_W-55-:8];
+  wire [2:0] aq_size = aq_head[AQ_W-63-:3];
+  wire [1:0] aq_burst = aq_head[AQ_W-66-:2];
+  wire [1:0] aq_class = aq_head[AQ_W-68-:2];
+  wire [7:0] aq_user = aq_head[7:0];
 
-  // Take a beat when the filling buffer is free
-  assign s_axi_wready = rst_n && aw_busy_q && !buf_valid_q[buf_fill_q];
-  wire w_take = s_axi_wvalid && s_axi_wready;
+  // Queue write beats ahead of their burst so a beat is taken before its address is loaded
+  wire wq_empty;
+  wire wq_full;
+  wire [575:0] wq_head;
+  // The beat queue is steered by full and empty alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign s_axi_wready = rst_n && !wq_full;
+  wire [511:0] wq_data = wq_head[575:64];
+  wire [63:0] wq_strb = wq_head[63:0];
+
+  // Take a queued beat when the filling buffer is free
+  wire w_take = !wq_empty && aw_busy_q && !buf_valid_q[buf_fill_q];
+
+  tbl_axi_out_fifo #(
+      .WIDTH(576),
+      .DEPTH(2),
+      .AW   (1)
+  ) u_w_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(s_axi_wvalid && s_axi_wready),
+      .push_data({s_axi_wdata, s_axi_wstrb}),
+      .pop(w_take),
+      .head(wq_head),
+      .empty(wq_empty),
+      .full(wq_full),
+      .count(wq_count)
+  );
   wire last_beat = (aw_beat_q == aw_len_q);
   wire w_done = w_take && last_beat;
 
@@ -138,7 +166,7 @@ module tbl_axi_out_wrreq (
       lane_mask[b] = (b[5:0] >= lane_lo) && (b[5:0] <= beat_hi[5:0]);
     end
   end
-  wire [63:0] beat_strb = s_axi_wstrb & lane_mask;
+  wire [63:0] beat_strb = wq_strb & lane_mask;
 
   // Place the beat at its slots relative to the piece's first slot
   wire [3:0] piece_first = aw_pstart_q ? (aw_first_q ? aw_start_q[7:4] : aw_cur_q[7:4]) : aw_pfirst_q;
@@ -153,7 +181,7 @@ module tbl_axi_out_wrreq (
     lane_idx   = 6'd0;
     for (j = 0; j < 16; j = j + 1) begin
       lane_idx = j[5:0] + {2'd0, piece_first} - {2'd0, aw_cur_q[7:6], 2'd0};
-      place_data[128*j+:128] = s_axi_wdata[128*lane_idx[1:0]+:128];
+      place_data[128*j+:128] = wq_data[128*lane_idx[1:0]+:128];
       if (lane_idx[5:2] == 4'd0) place_strb[16*j+:16] = beat_strb[16*lane_idx[1:0]+:16];
     end
   end
