@@ -465,6 +465,12 @@ responses stall cannot take all 256. A read is issued only once the 32 KB
 response staging buffer has room for its data, so read data never waits at the
 HBM port.
 
+Read requests of one class from different source ports are issued by
+deficit-weighted arbitration on their response bytes with the port weights
+(``PORT_WEIGHT``), so that saturated reads share the return link by weight. The
+order within one (source port, class) is kept. This rule is not built yet: the
+bridge issues every request in the order of its VC.
+
 Address-contiguous requests of one source port, class and source die that sit
 next to each other in their VC are merged into one HBM burst when they all lie
 in one aligned 256-byte block. Reads merge with reads and full writes with full

@@ -48,6 +48,11 @@ each port's share under 1:1:2:4         +-3%     use case 4 test (not built yet)
 other ports and VCs under isolation     >= 95%   use case 3 test (not built yet)
 ======================================  =======  ==========================================
 
+Use case 4 is also run with saturated 256-byte reads from four ports with
+weights 1:1:2:4, where one-slot requests never compete at the weighted arbiter
+and the shares are set by the inbound bridge's issue order (the second review's
+case R6).
+
 Each test prints its figure beside the target. A figure below its target is
 listed in the README's known issues with the test that measured it.
 
