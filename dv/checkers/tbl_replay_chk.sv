@@ -15,9 +15,14 @@ module tbl_replay_chk (
     input wire [9:0] rp_oldest_q,
     input wire [9:0] rp_next_q,
     input wire [9:0] rp_rd_seq_q,
-    input wire pf_restart,
-    input wire read_beat0,
-    input wire read_beat1,
+    input wire [9:0] rp_head_q,
+    input wire [1:0] rp_owned_q,
+    input wire rd_restart,
+    input wire rd_issue0,
+    input wire rd_issue1,
+    input wire rd0_s2_q,
+    input wire rd1_s2_q,
+    input wire rd1_held_q,
     input wire ev_replay,
     input wire ev_timeout,
     input wire rp_link_fail
@@ -34,6 +39,7 @@ module tbl_replay_chk (
   wire [9:0] unacked = rp_next_q - rp_oldest_q;
   wire [9:0] rd_offset = rp_rd_seq_q - rp_oldest_q;
   wire [9:0] replay_offset = rp_replay_seq - rp_oldest_q;
+  wire [9:0] owned_span = rp_rd_seq_q - rp_head_q;
 
   // Occupancy and sequence window
   a_occupancy :
@@ -55,7 +61,7 @@ module tbl_replay_chk (
 
   a_replay_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_replay_valid && !cm_replay_take && !pf_restart && !lc_flush |=>
+      rp_replay_valid && !cm_replay_take && !rd_restart && !lc_flush |=>
       rp_replay_valid && $stable(
       replay_offer
   ))
@@ -68,11 +74,28 @@ module tbl_replay_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cm_replay_take |-> rp_replay_valid)
   else fail("a_take_valid");
 
-  // One RAM access a cycle, and no new flit stored during a replay
+  // Read-ahead bound, and no read data lands on a beat still held on the RAM output
+  a_owned_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_owned_q <= 2'd2 && owned_span == 10'(rp_owned_q))
+  else fail("a_owned_span");
+  a_offer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_replay_valid |-> rp_owned_q != 2'd0)
+  else fail("a_offer_owned");
+  a_held_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd1_held_q |-> rp_replay_valid && !rd0_s2_q && !rd1_s2_q)
+  else fail("a_held_safe");
+
+  // One RAM access a cycle, beat 1 right after beat 0, and no new flit stored during a replay
   a_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !((cm_store_valid && !lc_flush) && (read_beat0 || read_beat1)))
+      !((cm_store_valid && !lc_flush) && (rd_issue0 || rd_issue1)) && !(rd_issue0 && rd_issue1))
   else fail("a_port");
+  a_beat1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_issue0 && !lc_flush |=> rd_issue1 || rd_restart || lc_flush)
+  else fail("a_beat1_follows");
   a_no_store_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) cm_store_valid && !cm_store_beat |-> !$past(
       rp_replay_active
@@ -109,9 +132,14 @@ bind tbl_replay tbl_replay_chk u_chk (
     .rp_oldest_q     (rp_oldest_q),
     .rp_next_q       (rp_next_q),
     .rp_rd_seq_q     (rp_rd_seq_q),
-    .pf_restart      (pf_restart),
-    .read_beat0      (read_beat0),
-    .read_beat1      (read_beat1),
+    .rp_head_q       (rp_head_q),
+    .rp_owned_q      (rp_owned_q),
+    .rd_restart      (rd_restart),
+    .rd_issue0       (rd_issue0),
+    .rd_issue1       (rd_issue1),
+    .rd0_s2_q        (rd0_s2_q),
+    .rd1_s2_q        (rd1_s2_q),
+    .rd1_held_q      (rd1_held_q),
     .ev_replay       (ev_replay),
     .ev_timeout      (ev_timeout),
     .rp_link_fail    (rp_link_fail)

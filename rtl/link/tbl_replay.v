@@ -33,10 +33,8 @@ module tbl_replay (
   localparam integer ROWS = 2 * TBL_REPLAY_FLITS;
   localparam integer ROW_W = TBL_SEQ_W;
 
-  // Prefetch states name what the RAM read port shows in this cycle
-  localparam [1:0] PF_IDLE = 2'd0;
-  localparam [1:0] PF_BEAT0 = 2'd1;
-  localparam [1:0] PF_FULL = 2'd2;
+  // Two flits read ahead cover the two-cycle read latency at one flit per two cycles
+  localparam [1:0] READ_AHEAD = 2'd2;
 
   reg [TBL_SEQ_W-1:0] rp_oldest_q;
   reg [TBL_SEQ_W-1:0] rp_next_q;
@@ -44,14 +42,30 @@ module tbl_replay (
   reg rp_space_q;
   reg rp_active_q;
   reg [TBL_SEQ_W-1:0] rp_rd_seq_q;
-  reg [TBL_SEQ_W-1:0] pf_seq_q;
-  reg [1:0] pf_state_q;
-  reg [TBL_BEAT_W-1:0] pf_beat0_q;
+  reg [TBL_SEQ_W-1:0] rp_head_q;
+  reg [1:0] rp_owned_q;
   reg [15:0] rp_timer_q;
   reg [7:0] rp_retries_q;
   reg ev_replay_q;
   reg ev_timeout_q;
   reg rp_link_fail_q;
+
+  // RAM port register and the read pipeline behind it
+  reg ram_ce_q;
+  reg ram_we_q;
+  reg [ROW_W-1:0] ram_addr_q;
+  reg [TBL_BEAT_W-1:0] ram_wdata_q;
+  reg rd0_s1_q;
+  reg rd1_s1_q;
+  reg rd0_s2_q;
+  reg rd1_s2_q;
+  reg rd1_held_q;
+
+  // Replayed flit on offer, and beat 0 of the flit behind it
+  reg out_valid_q;
+  reg [TBL_BEAT_W-1:0] out_beat0_q;
+  reg [TBL_BEAT_W-1:0] out_beat1_q;
+  reg [TBL_BEAT_W-1:0] stage_beat0_q;
 
   // Store beats from the commit stage
   wire store_now = cm_store_valid && !lc_flush;
@@ -61,7 +75,7 @@ module tbl_replay (
   // Check the ack against the window of unacked flits
   wire [TBL_SEQ_W-1:0] ack_offset = pr_ack_seq - rp_oldest_q;
   wire [TBL_SEQ_W-1:0] unacked = rp_next_q - rp_oldest_q;
-  wire [TBL_SEQ_W-1:0] rd_offset = rp_rd_seq_q - rp_oldest_q;
+  wire [TBL_SEQ_W-1:0] head_offset = rp_head_q - rp_oldest_q;
   wire ack_in_window = pr_ack_valid && (ack_offset <= unacked);
   wire ack_progress = ack_in_window && (ack_offset != {TBL_SEQ_W{1'b0}});
   wire [TBL_SEQ_W-1:0] oldest_new = ack_in_window ? pr_ack_seq : rp_oldest_q;
@@ -80,23 +94,42 @@ module tbl_replay (
   wire timeout_start = timeout && !retries_spent && !all_acked;
   wire replay_start = nak_start || timeout_start;
 
-  // Skip flits that an ack frees, the prefetched one included
-  wire ack_skip = rp_active_q && ack_progress && (ack_offset >= rd_offset);
+  // Skip flits that an ack frees, once it frees the flit on offer
+  wire ack_skip = rp_active_q && ack_in_window && (ack_offset > head_offset);
 
-  // Prefetch reads wait for store beats of flits committed before the replay
-  wire pf_restart = replay_start || ack_skip || all_acked;
+  // Drop every read in flight on a restart
+  wire rd_restart = replay_start || ack_skip || all_acked;
   wire more_to_read = rp_active_q && (rp_rd_seq_q != rp_next_q);
-  wire pf_take = (pf_state_q == PF_FULL) && cm_replay_take;
-  wire pf_room = (pf_state_q == PF_IDLE) || pf_take;
-  wire read_beat0 = !pf_restart && !store_now && more_to_read && pf_room;
+  wire read_room = (rp_owned_q != READ_AHEAD) || cm_replay_take;
 
-  // Beat 1 follows beat 0 at once, because no new flit is stored while a replay reads
-  wire read_beat1 = !pf_restart && (pf_state_q == PF_BEAT0);
+  // Read beat 1 right after beat 0. No store can fall between them, because new
+  // flits are committed only outside a replay and stores hold back beat 0 reads.
+  wire rd_issue1 = rd0_s1_q && !rd_restart && !lc_flush;
+  wire rd_issue0 = more_to_read && read_room && !rd_restart && !lc_flush && !store_now && !rd0_s1_q;
 
-  // Replay RAM, beat b of seq s at row 2(s mod 512) + b
-  wire ram_ce = store_now || read_beat0 || read_beat1;
-  wire [ROW_W-1:0] ram_addr = store_now ? {store_row, cm_store_beat} :
-      {(read_beat0 ? rp_rd_seq_q[TBL_SEQ_W-2:0] : pf_seq_q[TBL_SEQ_W-2:0]), read_beat1};
+  // Move a flit to the offer once its beat 1 is on the read data
+  wire rd1_ready = rd1_s2_q || rd1_held_q;
+  wire out_load = rd1_ready && (!out_valid_q || cm_replay_take);
+
+  // Register the RAM port, beat b of seq s at row 2(s mod 512) + b
+  wire [ROW_W-1:0] ram_addr_d = store_now ? {store_row, cm_store_beat} :
+      rd_issue1 ? {ram_addr_q[ROW_W-1:1], 1'b1} : {rp_rd_seq_q[TBL_SEQ_W-2:0], 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_ce_q <= 1'b0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_ce_q <= store_now || rd_issue0 || rd_issue1;
+      ram_we_q <= store_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_now || rd_issue0 || rd_issue1) ram_addr_q <= ram_addr_d;
+    if (store_now) ram_wdata_q <= cm_store_data;
+  end
+
   wire [TBL_BEAT_W-1:0] ram_rdata;
 
   tbl_ram_sp #(
@@ -105,16 +138,20 @@ module tbl_replay (
       .AW   (ROW_W)
   ) u_ram (
       .clk  (clk),
-      .ce   (ram_ce),
-      .we   (store_now),
-      .addr (ram_addr),
-      .wdata(cm_store_data),
+      .ce   (ram_ce_q),
+      .we   (ram_we_q),
+      .addr (ram_addr_q),
+      .wdata(ram_wdata_q),
       .rdata(ram_rdata)
   );
 
-  // Hold beat 0 while beat 1 is read
+  // Capture read beats
   always @(posedge clk) begin
-    if (pf_state_q == PF_BEAT0) pf_beat0_q <= ram_rdata;
+    if (rd0_s2_q) stage_beat0_q <= ram_rdata;
+    if (out_load) begin
+      out_beat0_q <= stage_beat0_q;
+      out_beat1_q <= ram_rdata;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -125,8 +162,14 @@ module tbl_replay (
       rp_space_q <= 1'b1;
       rp_active_q <= 1'b0;
       rp_rd_seq_q <= {TBL_SEQ_W{1'b0}};
-      pf_seq_q <= {TBL_SEQ_W{1'b0}};
-      pf_state_q <= PF_IDLE;
+      rp_head_q <= {TBL_SEQ_W{1'b0}};
+      rp_owned_q <= 2'd0;
+      rd0_s1_q <= 1'b0;
+      rd1_s1_q <= 1'b0;
+      rd0_s2_q <= 1'b0;
+      rd1_s2_q <= 1'b0;
+      rd1_held_q <= 1'b0;
+      out_valid_q <= 1'b0;
       rp_timer_q <= 16'd0;
       rp_retries_q <= 8'd0;
       ev_replay_q <= 1'b0;
@@ -138,7 +181,14 @@ module tbl_replay (
       rp_space_q <= 1'b1;
       rp_active_q <= 1'b0;
       rp_rd_seq_q <= {TBL_SEQ_W{1'b0}};
-      pf_state_q <= PF_IDLE;
+      rp_head_q <= {TBL_SEQ_W{1'b0}};
+      rp_owned_q <= 2'd0;
+      rd0_s1_q <= 1'b0;
+      rd1_s1_q <= 1'b0;
+      rd0_s2_q <= 1'b0;
+      rd1_s2_q <= 1'b0;
+      rd1_held_q <= 1'b0;
+      out_valid_q <= 1'b0;
       rp_timer_q <= 16'd0;
       rp_retries_q <= 8'd0;
       ev_replay_q <= 1'b0;
@@ -161,38 +211,53 @@ module tbl_replay (
       ev_timeout_q <= timeout;
       rp_link_fail_q <= link_fail;
 
-      // Replay pointer and prefetch
+      // Read pipeline
+      if (rd_restart) begin
+        rd0_s1_q <= 1'b0;
+        rd1_s1_q <= 1'b0;
+        rd0_s2_q <= 1'b0;
+        rd1_s2_q <= 1'b0;
+        rd1_held_q <= 1'b0;
+        out_valid_q <= 1'b0;
+      end else begin
+        rd0_s1_q   <= rd_issue0;
+        rd1_s1_q   <= rd_issue1;
+        rd0_s2_q   <= rd0_s1_q;
+        rd1_s2_q   <= rd1_s1_q;
+        rd1_held_q <= rd1_ready && !out_load;
+        if (out_load) out_valid_q <= 1'b1;
+        else if (cm_replay_take) out_valid_q <= 1'b0;
+      end
+
+      // Replay pointers
       if (replay_start) begin
         rp_active_q <= 1'b1;
         rp_rd_seq_q <= oldest_new;
-        pf_state_q  <= PF_IDLE;
+        rp_head_q   <= oldest_new;
+        rp_owned_q  <= 2'd0;
       end else if (all_acked) begin
         rp_active_q <= 1'b0;
         rp_rd_seq_q <= oldest_new;
-        pf_state_q  <= PF_IDLE;
+        rp_head_q   <= oldest_new;
+        rp_owned_q  <= 2'd0;
       end else if (ack_skip) begin
         rp_rd_seq_q <= oldest_new;
-        pf_state_q  <= PF_IDLE;
+        rp_head_q   <= oldest_new;
+        rp_owned_q  <= 2'd0;
       end else begin
-        if (read_beat0) begin
-          rp_rd_seq_q <= rp_rd_seq_q + 10'd1;
-          pf_seq_q <= rp_rd_seq_q;
-          pf_state_q <= PF_BEAT0;
-        end else if (read_beat1) begin
-          pf_state_q <= PF_FULL;
-        end else if (pf_take) begin
-          pf_state_q <= PF_IDLE;
-        end
-        if (rp_active_q && !more_to_read && (pf_state_q == PF_IDLE)) rp_active_q <= 1'b0;
+        if (rd_issue0) rp_rd_seq_q <= rp_rd_seq_q + 10'd1;
+        if (cm_replay_take) rp_head_q <= rp_head_q + 10'd1;
+        rp_owned_q <= rp_owned_q + {1'b0, rd_issue0} - {1'b0, cm_replay_take};
+        if (rp_active_q && !more_to_read && (rp_owned_q == 2'd0)) rp_active_q <= 1'b0;
       end
     end
   end
 
   assign rp_next_seq = rp_next_q;
   assign rp_space = rp_space_q;
-  assign rp_replay_valid = (pf_state_q == PF_FULL);
-  assign rp_replay_data = {ram_rdata, pf_beat0_q};
-  assign rp_replay_seq = pf_seq_q;
+  assign rp_replay_valid = out_valid_q;
+  assign rp_replay_data = {out_beat1_q, out_beat0_q};
+  assign rp_replay_seq = rp_head_q;
   assign rp_replay_active = rp_active_q;
   assign ev_replay = ev_replay_q;
   assign ev_timeout = ev_timeout_q;

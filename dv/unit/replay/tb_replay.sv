@@ -531,6 +531,24 @@ module tb_replay;
     end
   endtask
 
+  // Spacing of replayed flits within one replay
+  bit rate_watch = 1'b0;
+  int take_last = -1;
+  int take_gap_max = 0;
+  int take_gaps = 0;
+
+  always @(posedge clk) begin
+    if (!rate_watch || !rst_n || ev_replay || !rp_replay_active) begin
+      take_last <= -1;
+    end else if (cm_replay_take) begin
+      if (take_last >= 0) begin
+        take_gaps <= take_gaps + 1;
+        if (cycle - take_last > take_gap_max) take_gap_max <= cycle - take_last;
+      end
+      take_last <= cycle;
+    end
+  end
+
   task automatic clear_models(input bit keep_draws);
     if (!keep_draws) begin
       draw_q.delete();
@@ -820,6 +838,30 @@ module tb_replay;
     wait_cycles(2000);
     p_corrupt = 0;
     drain("control flits");
+
+    // A replay at full PCS rate sends one replayed flit every two cycles
+    $display("tb_replay: replay rate");
+    p_packer = 100;
+    p_ready = 100;
+    p_credit = 0;
+    p_sync = 0;
+    p_nak = 0;
+    wait_cycles(100);
+    rate_watch = 1'b1;
+    corrupt_first_data = 1'b1;
+    r = n_replay;
+    t = cycle;
+    while (n_replay == r && cycle < t + 400) @(posedge clk);
+    wait_cycles(300);
+    rate_watch = 1'b0;
+    check(take_gaps >= 10 && take_gap_max == 2, $sformatf(
+          "replayed flits %0d gaps, widest %0d cycles, expected every 2 cycles",
+          take_gaps,
+          take_gap_max
+          ));
+    $display("tb_replay: %0d replayed flits back to back, widest gap %0d cycles", take_gaps + 1,
+             take_gap_max);
+    drain("replay rate");
 
     check(
         n_type[FT_IDLE] > 0 && n_type[FT_DATA] > 0 && n_type[FT_CREDIT] > 0 &&
