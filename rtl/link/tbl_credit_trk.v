@@ -198,6 +198,16 @@ module tbl_credit_trk (
     end
   end
 
+  // Form the reserved view from the registered outstanding count and this cycle's
+  // debits. Returns reach it one cycle after the outstanding count, which keeps the
+  // sync compare off this path and errs on the safe side like the shared count.
+  reg [CW-1:0] tk_res_debited[0:TBL_NUM_VC-1];
+  always @(*) begin
+    for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      tk_res_debited[i] = tk_outstanding_q[2*i] + {{(CW - 6) {1'b0}}, tk_debit[2*i]};
+    end
+  end
+
   // Register outputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +224,7 @@ module tbl_credit_trk (
       tk_ev_sync_q  <= 1'b0;
     end else begin
       for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
-        tk_res_avail_q[i] <= tk_res_size_q[i] - tk_outstanding_next[2*i];
+        tk_res_avail_q[i] <= tk_res_size_q[i] - tk_res_debited[i];
       end
       tk_sh_avail_q <= tk_sh_size_q - tk_sh_total_next[CW-1:0];
       tk_ev_sync_q  <= |tk_reject;

@@ -179,12 +179,15 @@ module tb_credit;
     int view;
     int rx_sh;
 
-    // Tracker against the reference two cycles back
+    // Tracker against the reference. The shared used count shows returns one
+    // cycle after they are taken, the reserved view one cycle later still.
     exp_sh = 0;
     for (int i = 0; i < NIDX; i++) begin
+      int lag;
+      lag  = (i % 2 == 0) ? 2 : 1;
       view = view_returned(i);
-      check(view == ret_hist[1][i], $sformatf(
-            "index %0d returned view %0d, model %0d", i, view, ret_hist[1][i]));
+      check(view == ret_hist[lag][i], $sformatf(
+            "index %0d returned view %0d, model %0d", i, view, ret_hist[lag][i]));
       if (i % 2 == 1) exp_sh += wrap(consumed[i] - ret_hist[3][i]);
     end
     check(int'(trk_sh_avail) == SHARED - exp_sh, $sformatf(
