@@ -10,7 +10,12 @@ module tbl_tx_arb_chk #(
     input logic lc_flush,
     input logic grant_room,
     input logic [NSRC-1:0] desc_head_valid,
+    input logic [NSRC-1:0] desc_next_valid,
     input logic [NSRC-1:0] desc_pop,
+    input logic [NSRC-1:0] pick1,
+    input logic [NSRC-1:0] pick2,
+    input logic grant1,
+    input logic grant2,
     input logic [1:0] gnt_valid_q,
     input logic [2*SRC_W-1:0] gnt_src_q,
     input logic signed [13:0] port_def_q[NSRC],
@@ -21,10 +26,26 @@ module tbl_tx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (desc_pop & ~desc_head_valid) == '0)
   else $error("grant to a source with no complete message");
 
+  // Queues pop one cycle after the grant
+  logic [NSRC-1:0] granted;
+  assign granted = (grant1 ? pick1 : '0) | (grant2 ? pick2 : '0);
+
   a_pop_enable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_pop != '0 |-> lc_up && grant_room && !lc_flush)
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop != '0 |-> $past(
+      lc_up && grant_room && !lc_flush
+  ))
   else $error("grant while the link is down, the aligner is full or a flush is on");
+
+  a_pop_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_pop == $past(granted))
+  else $error("queue pop does not follow the grant by one cycle");
+
+  // A grant behind a pop still in flight takes the second message
+  a_grant_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (granted & ~desc_pop & ~desc_head_valid) == '0 &&
+      (granted & desc_pop & ~desc_next_valid) == '0)
+  else $error("grant to a message that is not yet complete in its queue");
 
   a_pop_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(desc_pop) <= 2)
@@ -67,7 +88,12 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .lc_flush       (lc_flush),
     .grant_room     (grant_room),
     .desc_head_valid(desc_head_valid),
+    .desc_next_valid(desc_next_valid),
     .desc_pop       (desc_pop),
+    .pick1          (pick1),
+    .pick2          (pick2),
+    .grant1         (grant1),
+    .grant2         (grant2),
     .gnt_valid_q    (gnt_valid_q),
     .gnt_src_q      (gnt_src_q),
     .port_def_q     (port_def_q),

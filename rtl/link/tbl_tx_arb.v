@@ -20,6 +20,11 @@ module tbl_tx_arb #(
     input  wire [NSRC*4-1:0] desc_head_last,
     input  wire [  NSRC-1:0] desc_next_valid,
     input  wire [NSRC*5-1:0] desc_next_slots,
+    input  wire [NSRC*5-1:0] desc_next_charge,
+    input  wire [NSRC*2-1:0] desc_next_rows,
+    input  wire [NSRC*4-1:0] desc_next_last,
+    input  wire [  NSRC-1:0] desc_next2_valid,
+    input  wire [NSRC*5-1:0] desc_next2_slots,
     output wire [  NSRC-1:0] desc_pop,
 
     // Weights, caps and the tracker view
@@ -208,25 +213,34 @@ module tbl_tx_arb #(
     end
   end
 
-  // Eligibility levels of the oldest two messages, one cycle ahead of the pick
+  // Eligibility levels of the oldest three messages, one cycle ahead of the pick.
+  // The queues pop one cycle after the grant, so up to two granted messages can
+  // still sit ahead of the one a source offers.
   reg [4*NSRC-1:0] head_res_q, head_sh_q, head_cap_q;
   reg [4*NSRC-1:0] next_res_q, next_sh_q, next_cap_q;
+  reg [4*NSRC-1:0] next2_res_q, next2_sh_q, next2_cap_q;
   integer es;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_res_q <= {4 * NSRC{1'b0}};
-      head_sh_q  <= {4 * NSRC{1'b0}};
-      head_cap_q <= {4 * NSRC{1'b0}};
-      next_res_q <= {4 * NSRC{1'b0}};
-      next_sh_q  <= {4 * NSRC{1'b0}};
-      next_cap_q <= {4 * NSRC{1'b0}};
+      head_res_q  <= {4 * NSRC{1'b0}};
+      head_sh_q   <= {4 * NSRC{1'b0}};
+      head_cap_q  <= {4 * NSRC{1'b0}};
+      next_res_q  <= {4 * NSRC{1'b0}};
+      next_sh_q   <= {4 * NSRC{1'b0}};
+      next_cap_q  <= {4 * NSRC{1'b0}};
+      next2_res_q <= {4 * NSRC{1'b0}};
+      next2_sh_q  <= {4 * NSRC{1'b0}};
+      next2_cap_q <= {4 * NSRC{1'b0}};
     end else if (lc_flush) begin
-      head_res_q <= {4 * NSRC{1'b0}};
-      head_sh_q  <= {4 * NSRC{1'b0}};
-      head_cap_q <= {4 * NSRC{1'b0}};
-      next_res_q <= {4 * NSRC{1'b0}};
-      next_sh_q  <= {4 * NSRC{1'b0}};
-      next_cap_q <= {4 * NSRC{1'b0}};
+      head_res_q  <= {4 * NSRC{1'b0}};
+      head_sh_q   <= {4 * NSRC{1'b0}};
+      head_cap_q  <= {4 * NSRC{1'b0}};
+      next_res_q  <= {4 * NSRC{1'b0}};
+      next_sh_q   <= {4 * NSRC{1'b0}};
+      next_cap_q  <= {4 * NSRC{1'b0}};
+      next2_res_q <= {4 * NSRC{1'b0}};
+      next2_sh_q  <= {4 * NSRC{1'b0}};
+      next2_cap_q <= {4 * NSRC{1'b0}};
     end else begin
       for (es = 0; es < NSRC; es = es + 1) begin
         head_res_q[4*es+:4] <= cover_levels(
@@ -247,6 +261,15 @@ module tbl_tx_arb #(
         next_cap_q[4*es+:4] <= cover_levels(
             margin_cap[SRC_VC[3*es+:3]], desc_next_slots[5*es+:5], desc_next_valid[es]
         );
+        next2_res_q[4*es+:4] <= cover_levels(
+            margin_res[SRC_VC[3*es+:3]], desc_next2_slots[5*es+:5], desc_next2_valid[es]
+        );
+        next2_sh_q[4*es+:4] <= cover_levels(
+            margin_sh, desc_next2_slots[5*es+:5], desc_next2_valid[es]
+        );
+        next2_cap_q[4*es+:4] <= cover_levels(
+            margin_cap[SRC_VC[3*es+:3]], desc_next2_slots[5*es+:5], desc_next2_valid[es]
+        );
       end
     end
   end
@@ -256,16 +279,34 @@ module tbl_tx_arb #(
   reg [1:0] n_cap[0:NVC-1];
   reg [1:0] n_sh;
 
-  // Levels of the message each source offers now
+  // Levels of the message each source offers now. The levels were formed before
+  // the grants of the last two cycles had popped their queues.
   reg [NSRC-1:0] pick1_q, pick2_q;
+  reg  [NSRC-1:0] popped2_q;
   wire [NSRC-1:0] popped_q = pick1_q | pick2_q;
   reg [4*NSRC-1:0] lvl_res, lvl_sh, lvl_cap;
   integer ls;
   always @(*) begin
     for (ls = 0; ls < NSRC; ls = ls + 1) begin
-      lvl_res[4*ls+:4] = popped_q[ls] ? next_res_q[4*ls+:4] : head_res_q[4*ls+:4];
-      lvl_sh[4*ls+:4]  = popped_q[ls] ? next_sh_q[4*ls+:4] : head_sh_q[4*ls+:4];
-      lvl_cap[4*ls+:4] = popped_q[ls] ? next_cap_q[4*ls+:4] : head_cap_q[4*ls+:4];
+      case ({
+        popped2_q[ls], popped_q[ls]
+      })
+        2'b00: begin
+          lvl_res[4*ls+:4] = head_res_q[4*ls+:4];
+          lvl_sh[4*ls+:4]  = head_sh_q[4*ls+:4];
+          lvl_cap[4*ls+:4] = head_cap_q[4*ls+:4];
+        end
+        2'b11: begin
+          lvl_res[4*ls+:4] = next2_res_q[4*ls+:4];
+          lvl_sh[4*ls+:4]  = next2_sh_q[4*ls+:4];
+          lvl_cap[4*ls+:4] = next2_cap_q[4*ls+:4];
+        end
+        default: begin
+          lvl_res[4*ls+:4] = next_res_q[4*ls+:4];
+          lvl_sh[4*ls+:4]  = next_sh_q[4*ls+:4];
+          lvl_cap[4*ls+:4] = next_cap_q[4*ls+:4];
+        end
+      endcase
     end
   end
 
@@ -350,7 +391,8 @@ module tbl_tx_arb #(
   wire grant1 = enable & |pick1;
   wire grant2 = enable & |pick2;
 
-  assign desc_pop = (grant1 ? pick1 : {NSRC{1'b0}}) | (grant2 ? pick2 : {NSRC{1'b0}});
+  // Pop the queues from the registered grants
+  assign desc_pop = popped_q;
 
   // Count the new grants per pool and cap for the next pick
   wire pool1 = ~|(pick1 & res1);
@@ -373,6 +415,27 @@ module tbl_tx_arb #(
   wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
       (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
 
+  // Offered message of each source, past the one that pops this cycle
+  reg [5*NSRC-1:0] offer_slots, offer_charge;
+  reg [2*NSRC-1:0] offer_rows;
+  reg [4*NSRC-1:0] offer_last;
+  integer os;
+  always @(*) begin
+    for (os = 0; os < NSRC; os = os + 1) begin
+      if (popped_q[os]) begin
+        offer_slots[5*os+:5]  = desc_next_slots[5*os+:5];
+        offer_charge[5*os+:5] = desc_next_charge[5*os+:5];
+        offer_rows[2*os+:2]   = desc_next_rows[2*os+:2];
+        offer_last[4*os+:4]   = desc_next_last[4*os+:4];
+      end else begin
+        offer_slots[5*os+:5]  = desc_head_slots[5*os+:5];
+        offer_charge[5*os+:5] = desc_head_charge[5*os+:5];
+        offer_rows[2*os+:2]   = desc_head_rows[2*os+:2];
+        offer_last[4*os+:4]   = desc_head_last[4*os+:4];
+      end
+    end
+  end
+
   // Gather the picked messages
   reg [4:0] slots1, slots2, charge1, charge2;
   reg [1:0] rows1, rows2;
@@ -389,16 +452,16 @@ module tbl_tx_arb #(
     last2   = 4'd0;
     for (gs = 0; gs < NSRC; gs = gs + 1) begin
       if (pick1[gs]) begin
-        slots1  = slots1 | desc_head_slots[5*gs+:5];
-        charge1 = charge1 | desc_head_charge[5*gs+:5];
-        rows1   = rows1 | desc_head_rows[2*gs+:2];
-        last1   = last1 | desc_head_last[4*gs+:4];
+        slots1  = slots1 | offer_slots[5*gs+:5];
+        charge1 = charge1 | offer_charge[5*gs+:5];
+        rows1   = rows1 | offer_rows[2*gs+:2];
+        last1   = last1 | offer_last[4*gs+:4];
       end
       if (pick2[gs]) begin
-        slots2  = slots2 | desc_head_slots[5*gs+:5];
-        charge2 = charge2 | desc_head_charge[5*gs+:5];
-        rows2   = rows2 | desc_head_rows[2*gs+:2];
-        last2   = last2 | desc_head_last[4*gs+:4];
+        slots2  = slots2 | offer_slots[5*gs+:5];
+        charge2 = charge2 | offer_charge[5*gs+:5];
+        rows2   = rows2 | offer_rows[2*gs+:2];
+        last2   = last2 | offer_last[4*gs+:4];
       end
     end
   end
@@ -430,6 +493,7 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= {NVC{1'b0}};
       pick1_q <= {NSRC{1'b0}};
       pick2_q <= {NSRC{1'b0}};
+      popped2_q <= {NSRC{1'b0}};
       n_sh <= 2'd0;
       for (rn = 0; rn < NVC; rn = rn + 1) begin
         n_res[rn] <= 2'd0;
@@ -448,6 +512,7 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= repl_port_d;
       pick1_q <= grant1 ? pick1 : {NSRC{1'b0}};
       pick2_q <= grant2 ? pick2 : {NSRC{1'b0}};
+      popped2_q <= lc_flush ? {NSRC{1'b0}} : popped_q;
       n_sh <= n_sh_d;
       for (rn = 0; rn < NVC; rn = rn + 1) begin
         n_res[rn] <= n_res_d[rn];

@@ -48,6 +48,11 @@ module tbl_tx_packer #(
   wire [NSRC*4-1:0] desc_head_last;
   wire [NSRC-1:0] desc_next_valid;
   wire [NSRC*5-1:0] desc_next_slots;
+  wire [NSRC*5-1:0] desc_next_charge;
+  wire [NSRC*2-1:0] desc_next_rows;
+  wire [NSRC*4-1:0] desc_next_last;
+  wire [NSRC-1:0] desc_next2_valid;
+  wire [NSRC*5-1:0] desc_next2_slots;
   wire [NSRC-1:0] desc_pop;
 
   wire [NSRC*1024-1:0] head_row;
@@ -92,7 +97,12 @@ module tbl_tx_packer #(
           .desc_head_rows  (desc_head_rows[2*gs+:2]),
           .desc_head_last  (desc_head_last[4*gs+:4]),
           .desc_next_valid (desc_next_valid[gs]),
-          .desc_next_slots (desc_next_slots[5*gs+:5])
+          .desc_next_slots (desc_next_slots[5*gs+:5]),
+          .desc_next_charge(desc_next_charge[5*gs+:5]),
+          .desc_next_rows  (desc_next_rows[2*gs+:2]),
+          .desc_next_last  (desc_next_last[4*gs+:4]),
+          .desc_next2_valid(desc_next2_valid[gs]),
+          .desc_next2_slots(desc_next2_slots[5*gs+:5])
       );
     end
   endgenerate
@@ -116,6 +126,11 @@ module tbl_tx_packer #(
       .desc_head_last  (desc_head_last),
       .desc_next_valid (desc_next_valid),
       .desc_next_slots (desc_next_slots),
+      .desc_next_charge(desc_next_charge),
+      .desc_next_rows  (desc_next_rows),
+      .desc_next_last  (desc_next_last),
+      .desc_next2_valid(desc_next2_valid),
+      .desc_next2_slots(desc_next2_slots),
       .desc_pop        (desc_pop),
       .cfg_vc_weight   (cfg_vc_weight),
       .cfg_port_weight (cfg_port_weight),

@@ -29,7 +29,12 @@ module tbl_tx_srcq #(
     output wire [1:0] desc_head_rows,
     output wire [3:0] desc_head_last,
     output wire desc_next_valid,
-    output wire [4:0] desc_next_slots
+    output wire [4:0] desc_next_slots,
+    output wire [4:0] desc_next_charge,
+    output wire [1:0] desc_next_rows,
+    output wire [3:0] desc_next_last,
+    output wire desc_next2_valid,
+    output wire [4:0] desc_next2_slots
 );
 
   // The shared definitions hold many constants this unit does not use
@@ -57,6 +62,8 @@ module tbl_tx_srcq #(
 
   reg [PTR_W-1:0] desc_wr_ptr_q;
   reg [PTR_W-1:0] desc_rd_ptr_q;
+  reg [PTR_W-1:0] desc_next_ptr_q;
+  reg [PTR_W-1:0] desc_next2_ptr_q;
   reg [CNT_W-1:0] desc_count_q;
 
   reg in_msg_q;
@@ -193,33 +200,43 @@ module tbl_tx_srcq #(
     if (desc_push) desc_mem[desc_wr_ptr_q] <= desc_new;
   end
 
-  // Advance the read side from values prepared ahead of the pop, which arrives late
-  wire [PTR_W-1:0] desc_next_ptr = ptr_add(desc_rd_ptr_q, 2'd1);
-  wire [CNT_W-1:0] desc_count_push = desc_count_q + {{(CNT_W - 1) {1'b0}}, desc_push};
-  wire [CNT_W-1:0] desc_count_pop = desc_count_push - {{(CNT_W - 1) {1'b0}}, 1'b1};
+  // Keep three read pointers, so the three oldest descriptors are read from registers
+  localparam [PTR_W-1:0] SECOND_PTR = 1;
+  localparam [PTR_W-1:0] THIRD_PTR = 2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_wr_ptr_q <= {PTR_W{1'b0}};
       desc_rd_ptr_q <= {PTR_W{1'b0}};
-      desc_count_q  <= {CNT_W{1'b0}};
+      desc_next_ptr_q <= SECOND_PTR;
+      desc_next2_ptr_q <= THIRD_PTR;
+      desc_count_q <= {CNT_W{1'b0}};
     end else if (flush) begin
       desc_wr_ptr_q <= {PTR_W{1'b0}};
       desc_rd_ptr_q <= {PTR_W{1'b0}};
-      desc_count_q  <= {CNT_W{1'b0}};
+      desc_next_ptr_q <= SECOND_PTR;
+      desc_next2_ptr_q <= THIRD_PTR;
+      desc_count_q <= {CNT_W{1'b0}};
     end else begin
       desc_wr_ptr_q <= ptr_add(desc_wr_ptr_q, {1'b0, desc_push});
-      desc_rd_ptr_q <= desc_pop ? desc_next_ptr : desc_rd_ptr_q;
-      desc_count_q  <= desc_pop ? desc_count_pop : desc_count_push;
+      if (desc_pop) begin
+        desc_rd_ptr_q <= desc_next_ptr_q;
+        desc_next_ptr_q <= desc_next2_ptr_q;
+        desc_next2_ptr_q <= ptr_add(desc_next2_ptr_q, 2'd1);
+      end
+      desc_count_q <= desc_count_q + {{(CNT_W - 1) {1'b0}}, desc_push} -
+          {{(CNT_W - 1) {1'b0}}, desc_pop};
     end
   end
 
-  // Present the two oldest rows and descriptors. The selects cover the entries
-  // only, so pointer codes past the depth read zero rather than an undefined value.
+  // Present the two oldest rows and the three oldest descriptors. The selects cover
+  // the entries only, so pointer codes past the depth read zero rather than an
+  // undefined value.
   reg [1023:0] head_row, next_row;
   reg [15:0] head_kinds, next_kinds;
   reg [DESC_W-1:0] desc_head;
-  reg [4:0] desc_next;
+  reg [DESC_W-1:0] desc_next;
+  reg [4:0] desc_next2;
   integer re;
   always @(*) begin
     head_row   = {1024{1'b0}};
@@ -227,7 +244,8 @@ module tbl_tx_srcq #(
     head_kinds = 16'd0;
     next_kinds = 16'd0;
     desc_head  = {DESC_W{1'b0}};
-    desc_next  = 5'd0;
+    desc_next  = {DESC_W{1'b0}};
+    desc_next2 = 5'd0;
     for (re = 0; re < DEPTH; re = re + 1) begin
       if (rd_oh_q[re]) begin
         head_row   = rows_q[1024*re+:1024];
@@ -238,7 +256,8 @@ module tbl_tx_srcq #(
         next_kinds = kinds_mem[re];
       end
       if (desc_rd_ptr_q == re[PTR_W-1:0]) desc_head = desc_mem[re];
-      if (desc_next_ptr == re[PTR_W-1:0]) desc_next = desc_mem[re][4:0];
+      if (desc_next_ptr_q == re[PTR_W-1:0]) desc_next = desc_mem[re];
+      if (desc_next2_ptr_q == re[PTR_W-1:0]) desc_next2 = desc_mem[re][4:0];
     end
   end
 
@@ -254,6 +273,11 @@ module tbl_tx_srcq #(
   assign desc_head_rows = desc_head[11:10];
   assign desc_head_last = desc_head[15:12];
   assign desc_next_valid = desc_count_q > 1;
-  assign desc_next_slots = desc_next;
+  assign desc_next_slots = desc_next[4:0];
+  assign desc_next_charge = desc_next[9:5];
+  assign desc_next_rows = desc_next[11:10];
+  assign desc_next_last = desc_next[15:12];
+  assign desc_next2_valid = desc_count_q > 2;
+  assign desc_next2_slots = desc_next2;
 
 endmodule
