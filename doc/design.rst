@@ -45,13 +45,15 @@ The endpoint has 20 sources: source 4p+c is AXI port p in class c on request
 VC c, and sources 16 to 19 carry the inbound bridge's responses on VCs 4 to 7.
 The switch build has one source per VC.
 
-The arbiter works from registered credit levels. For the two oldest messages
+The arbiter works from registered credit levels. For the three oldest messages
 of every source it keeps one bit per pool and cap that says whether the pool
 still covers the message after k more grants of 19 slots, taken from the
 tracker's view minus the grants it has not seen yet. The pick is a find-first
 over eight priority tiers built from these bits and the signs of the deficit
 counters, so it runs from registers to a find-first to registers. Up to two
 messages are granted per cycle, and both debit the tracker in the grant cycle.
+The source queues pop their descriptors one cycle after the grant, from the
+registered grants, and the levels of the third message cover that cycle.
 A second grant on one pool needs room for both at their largest size.
 
 Deficits are kept per VC and per port within a request VC. A weight w gives a
@@ -76,7 +78,7 @@ Step                               Cycles
 =================================  =========================
 source row to flit at the packer   5 or more
 packer flit to first PCS beat      4 (5 when no commit slot)
-NAK received to first replay beat  7
+NAK received to first replay beat  9
 =================================  =========================
 
 Receive path
@@ -213,7 +215,9 @@ they carry.
 The tracker registers the credit information of each good flit for one cycle
 and applies it in flit order. It keeps per pair the returned count and the
 outstanding count, so the sync accept rule needs no stored consumed count. Its
-outputs are registered from next-state values. The shared pool is a running
+outputs are registered from next-state values. The reserved view is the pool
+size minus the outstanding count and this cycle's debit, so it shows debits
+one cycle later and returns two cycles later. The shared pool is a running
 count, which lags returns by two more cycles than the per-VC outputs but never
 lags debits.
 
@@ -223,7 +227,7 @@ Storage
 =============================  =====================================  ==============
 Storage                        Organization                           Kind
 =============================  =====================================  ==============
-replay buffer                  1,024 x 1,024 bits                     16 macros
+replay buffer                  1,024 x 1,024 bits, inputs registered  16 macros
 receive buffer                 4 banks of 256 x 1,024 bits            16 macros
 read-data buffers              4 ports x 4 banks of 256 x 512 bits    32 macros
 response staging               4 banks of 64 x 1,024 bits             16 macros
