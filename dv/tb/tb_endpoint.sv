@@ -15,7 +15,13 @@ module tb_endpoint;
   localparam bit [11:0] REG_IRQ_ENABLE = 12'h014;
   localparam bit [11:0] REG_CNT_CRC = 12'h100;
   localparam bit [31:0] ID_VALUE = 32'h5442_4C01;
+  localparam bit [11:0] REG_CREDIT_CFG = 12'h070;
+  localparam bit [11:0] REG_SYNC_INTERVAL = 12'h074;
+  localparam int IRQ_CRC = 0;
+  localparam int IRQ_LINK_FAIL = 6;
+  localparam int IRQ_PEER_RESET = 7;
   localparam int IRQ_LINK_UP = 8;
+  localparam int LOSSY_TARGET = 85;
 
   logic clk = 1'b0;
   logic rst_n[NUM_INST];
@@ -581,6 +587,7 @@ module tb_endpoint;
       wait_cycles(32);
     end
     $display("[cycle %0d] link up on both instances", cycle);
+    credit_check_after = cycle + longint'(ccfg[0].latency + ccfg[1].latency) + 200;
   endtask
 
   // Run the configured requesters and measure while they issue
@@ -851,6 +858,491 @@ module tb_endpoint;
     $display("FIGURE reset checks: %0d ready or valid outputs seen high in reset", reset_errors);
   endtask
 
+  // Program both instances
+  task automatic write_both(bit [11:0] addr, bit [31:0] data);
+    apb_write(0, addr, data);
+    apb_write(1, addr, data);
+  endtask
+
+  function automatic void set_loss(int corrupt_one_in, int drop_one_in);
+    for (int d = 0; d < NUM_INST; d++) begin
+      ccfg[d].corrupt_one_in = corrupt_one_in;
+      ccfg[d].drop_one_in = drop_one_in;
+      ccfg[d].drop_burst = 8;
+    end
+  endfunction
+
+  // Start a burst of 8 dropped flits on one direction after a delay
+  task automatic drop_later(int dir, int after);
+    fork
+      begin
+        wait_cycles(after);
+        $display("[cycle %0d] dropping a burst of %0d flits on %0d->%0d", cycle,
+                 ccfg[dir].drop_burst, dir, 1 - dir);
+        ccfg[dir].drop_now = 1'b1;
+      end
+    join_none
+  endtask
+
+  // Corrupt the next flits of the given types on both directions
+  task automatic corrupt_next(bit [7:0] types, int count, int limit);
+    fork
+      begin
+        longint deadline;
+        deadline = cycle + longint'(limit);
+        $display("[cycle %0d] corrupting the next %0d flits of types %b in each direction", cycle,
+                 count, types);
+        for (int d = 0; d < NUM_INST; d++) begin
+          ccfg[d].corrupt_types = types;
+          ccfg[d].corrupt_run   = count;
+        end
+        while ((ccfg[0].corrupt_run > 0 || ccfg[1].corrupt_run > 0) && cycle < deadline)
+        @(negedge clk);
+        for (int d = 0; d < NUM_INST; d++) begin
+          ccfg[d].corrupt_types = 8'hFF;
+          ccfg[d].corrupt_run   = 0;
+        end
+      end
+    join_none
+  endtask
+
+  task automatic read_counters(int inst, output bit [31:0] count[6]);
+    for (int c = 0; c < 6; c++) apb_read(inst, REG_CNT_CRC + 12'(4 * c), count[c]);
+  endtask
+
+  // Stop the faults, let the last bad flit arrive, then check the error counters
+  task automatic lossy_checks(string label, int corrupted_after_up[NUM_INST]);
+    bit [31:0] count  [NUM_INST][6];
+    bit [31:0] status;
+    longint crc_sum = 0, replay_sum = 0;
+    for (int d = 0; d < NUM_INST; d++) begin
+      ccfg[d].corrupt_one_in = 0;
+      ccfg[d].drop_one_in = 0;
+      ccfg[d].corrupt_run = 0;
+      ccfg[d].wrap_drops = 0;
+      ccfg[d].drop_now = 1'b0;
+    end
+    wait_cycles(ccfg[0].latency + ccfg[1].latency + 100);
+    for (int i = 0; i < NUM_INST; i++) begin
+      read_counters(i, count[i]);
+      $display(
+          "FIGURE %s instance %0d counters: CRC %0d, SEQ %0d, REPLAY %0d, TIMEOUT %0d, SYNC %0d, PROTOCOL %0d",
+          label, i, count[i][0], count[i][1], count[i][2], count[i][3], count[i][4], count[i][5]);
+      $display(
+          "FIGURE %s channel %0d->%0d: %0d flits corrupted (idle %0d, data %0d, credit %0d, sync %0d, init %0d), %0d dropped, %0d data flits lost",
+          label, 1 - i, i, cstat[1-i].corrupted, cstat[1-i].corrupted_type[0],
+          cstat[1-i].corrupted_type[1], cstat[1-i].corrupted_type[2], cstat[1-i].corrupted_type[3],
+          cstat[1-i].corrupted_type[4], cstat[1-i].dropped, cstat[1-i].lost_data);
+      crc_sum += count[i][0];
+      replay_sum += count[i][2];
+
+      // Every corrupted flit is one bad CRC, except that a side may skip those it ignores while initializing
+      if (count[i][0] > 32'(cstat[1-i].corrupted) || count[i][0] < 32'(corrupted_after_up[1-i]))
+        fail($sformatf(
+             "instance %0d: CNT_CRC %0d, but the channel corrupted %0d flits toward it (%0d after link up)",
+             i,
+             count[i][0],
+             cstat[1-i].corrupted,
+             corrupted_after_up[1-i]
+             ));
+      if (cstat[i].lost_data > 0 && count[i][2] == 0)
+        fail($sformatf(
+             "instance %0d: %0d of its data flits were lost and CNT_REPLAY is 0",
+             i,
+             cstat[i].lost_data
+             ));
+      if (count[i][4] != 0)
+        fail($sformatf("instance %0d: CNT_SYNC %0d, a sync value was rejected", i, count[i][4]));
+      if (count[i][5] != 0)
+        fail($sformatf("instance %0d: CNT_PROTOCOL %0d under loss", i, count[i][5]));
+      apb_read(i, REG_IRQ_STATUS, status);
+      if (status[IRQ_LINK_FAIL] || status[IRQ_PEER_RESET])
+        fail($sformatf("instance %0d: IRQ_STATUS %h shows a link failure or a peer reset", i, status
+             ));
+      if (status[IRQ_CRC] != (count[i][0] != 0))
+        fail($sformatf(
+             "instance %0d: IRQ_STATUS %h disagrees with CNT_CRC %0d", i, status, count[i][0]));
+    end
+    if (crc_sum == 0 || replay_sum == 0)
+      fail($sformatf("%s: no CRC error or no replay was seen (%0d, %0d)", label, crc_sum, replay_sum
+           ));
+  endtask
+
+  // New message slots per slot of flit capacity, beside the lossy target
+  function automatic void report_goodput(string label);
+    for (int d = 0; d < NUM_INST; d++) begin
+      $display(
+          "FIGURE %s throughput %0d->%0d: %s of flit payload carried new messages (%0d / %0d slots; %s with replays), target >= %0d%%, reported only",
+          label, d, 1 - d, pct(cstat[d].new_slots, 15 * cstat[d].flits), cstat[d].new_slots,
+          15 * cstat[d].flits, pct(cstat[d].msg_slots, 15 * cstat[d].flits), LOSSY_TARGET);
+      $display(
+          "FIGURE %s replays %0d->%0d: %0d replays, %0d flits resent, %0d sequence wraps, %0d credit counter wraps, %0d syncs checked, %0d credit flits in or right after a replay",
+          label, d, 1 - d, cstat[d].replays, cstat[d].replayed_flits, cstat[d].seq_wraps,
+          cstat[d].credit_wraps, cstat[d].syncs_checked, cstat[d].credit_near_replay);
+    end
+  endfunction
+
+  // Random traffic over a channel that corrupts and drops flits
+  task automatic test_lossy(string mode, int per_port);
+    int after_up[NUM_INST];
+    int latency;
+    latency = ccfg[0].latency;
+    set_loss(1000, 20000);
+
+    // Corrupt init flits during the bring-up, three in a row for the sync test
+    for (int d = 0; d < NUM_INST; d++) begin
+      ccfg[d].corrupt_types = 8'h10;
+      ccfg[d].corrupt_run   = (mode == "sync_corrupt") ? 3 : 1;
+    end
+    reset_both(20);
+    bring_up();
+    for (int d = 0; d < NUM_INST; d++) begin
+      ccfg[d].corrupt_types = 8'hFF;
+      ccfg[d].corrupt_run = 0;
+      after_up[d] = cstat[d].corrupted;
+    end
+    set_all(MODE_RANDOM, per_port);
+
+    case (mode)
+      "sync_corrupt": begin
+        write_both(REG_SYNC_INTERVAL, 32'd64);
+        fork
+          begin
+            for (int k = 0; k < 8; k++) begin
+              wait_cycles(2500);
+              if (ccfg[0].corrupt_one_in == 0) break;
+              $display("[cycle %0d] corrupting the next 3 sync flits in each direction", cycle);
+              for (int d = 0; d < NUM_INST; d++) begin
+                ccfg[d].corrupt_types = 8'h08;
+                ccfg[d].corrupt_run   = 3;
+              end
+              wait (ccfg[0].corrupt_run == 0 && ccfg[1].corrupt_run == 0);
+              for (int d = 0; d < NUM_INST; d++) ccfg[d].corrupt_types = 8'hFF;
+            end
+          end
+        join_none
+      end
+      "wrap": begin
+        for (int m = 0; m < NUM_MASTER; m++) mcfg[m].force_class = 0;
+        for (int d = 0; d < NUM_INST; d++) ccfg[d].wrap_drops = 6;
+      end
+      "replay_credit": begin
+        set_loss(1000, 0);
+        write_both(REG_CREDIT_CFG, 32'h0004_0002);
+        fork
+          begin
+            for (int k = 0; k < 6; k++) begin
+              wait_cycles(1500);
+              $display("[cycle %0d] holding HBM 1 to build up freed slots", cycle);
+              hcfg[1].ready_pct = 0;
+              wait_cycles(1500);
+              hcfg[1].ready_pct = 90;
+              wait_cycles(20 + 10 * k);
+              if (ccfg[0].corrupt_one_in == 0) break;
+              $display("[cycle %0d] HBM 1 released, dropping data flits on both directions", cycle);
+              ccfg[0].drop_now = 1'b1;
+              ccfg[1].drop_now = 1'b1;
+              if (k % 2 == 1) corrupt_next(8'h04, 1, 1000);
+            end
+          end
+        join_none
+      end
+      default: begin
+        drop_later(0, 3000);
+        drop_later(1, 5000);
+        drop_later(0, 12000);
+        drop_later(1, 14000);
+      end
+    endcase
+
+    // Corrupt one sync and one credit flit in each direction
+    if (mode != "sync_corrupt") begin
+      fork
+        begin
+          wait_cycles(7000);
+          corrupt_next(8'h08, 1, 3000);
+          wait_cycles(3000);
+          corrupt_next(8'h04, 1, 6000);
+        end
+      join_none
+    end
+
+    run_phase(test_name, '1);
+    report_goodput(test_name);
+    lossy_checks(test_name, after_up);
+    final_checks(1'b0);
+    report_transactions();
+    report_cover(mode == "random");
+
+    // Require the corner each test is named for
+    for (int k = 0; k < 5; k++)
+      if (k != 2 && cstat[0].corrupted_type[k] + cstat[1].corrupted_type[k] == 0)
+        fail($sformatf("no flit of type %0d was corrupted: corner not reached", k));
+    case (mode)
+      "sync_corrupt":
+      if (cstat[0].corrupted_type[3] < 6 || cstat[1].corrupted_type[3] < 6 ||
+          cstat[0].syncs_checked == 0 || cstat[1].syncs_checked == 0)
+        fail($sformatf(
+             "sync flits corrupted %0d and %0d, syncs checked %0d and %0d: corner not reached",
+             cstat[0].corrupted_type[3],
+             cstat[1].corrupted_type[3],
+             cstat[0].syncs_checked,
+             cstat[1].syncs_checked
+             ));
+      "wrap":
+      for (int d = 0; d < NUM_INST; d++)
+        if (cstat[d].seq_wraps == 0 || cstat[d].credit_wraps == 0)
+          fail($sformatf(
+               "direction %0d->%0d: %0d sequence wraps, %0d credit counter wraps: corner not reached",
+               d,
+               1 - d,
+               cstat[d].seq_wraps,
+               cstat[d].credit_wraps
+               ));
+      "replay_credit": begin
+        if (cstat[0].credit_near_replay + cstat[1].credit_near_replay == 0)
+          fail("no credit flit was sent during or right after a replay: corner not reached");
+        if (cstat[0].corrupted_type[2] + cstat[1].corrupted_type[2] == 0)
+          fail("no credit flit was corrupted: corner not reached");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Flush the queued requests of one requester model
+  function automatic void flush_master(int m);
+    case (m)
+      0: g_inst[0].g_port[0].u_master.flush();
+      1: g_inst[0].g_port[1].u_master.flush();
+      2: g_inst[0].g_port[2].u_master.flush();
+      3: g_inst[0].g_port[3].u_master.flush();
+      4: g_inst[1].g_port[0].u_master.flush();
+      5: g_inst[1].g_port[1].u_master.flush();
+      6: g_inst[1].g_port[2].u_master.flush();
+      default: g_inst[1].g_port[3].u_master.flush();
+    endcase
+  endfunction
+
+  // Assert one instance's reset and drop the requests of its requesters
+  task automatic assert_reset(int inst);
+    int lost = 0;
+    @(negedge clk);
+    #1;
+    rst_n[inst] = 1'b0;
+    for (int p = 0; p < NUM_PORT; p++) begin
+      mcfg[inst*NUM_PORT+p].go = 1'b0;
+      lost += abandon(inst * NUM_PORT + p);
+      flush_master(inst * NUM_PORT + p);
+    end
+    $display("[cycle %0d] reset of instance %0d asserted, %0d of its requests dropped with it",
+             cycle, inst, lost);
+  endtask
+
+  // Release a reset on a cycle of the given parity and resume the requesters
+  task automatic release_reset(int inst, int parity);
+    @(negedge clk);
+    #1;
+    if (parity >= 0 && (cycle % 2) != longint'(parity)) begin
+      @(negedge clk);
+      #1;
+    end
+    rst_n[inst] = 1'b1;
+    for (int p = 0; p < NUM_PORT; p++) mcfg[inst*NUM_PORT+p].go = 1'b1;
+    $display("[cycle %0d] reset of instance %0d released on an %s cycle", cycle, inst,
+             (cycle % 2 == 0) ? "even" : "odd");
+  endtask
+
+  // Restore the registers a reset cleared
+  task automatic reconfigure(int inst);
+    apb_write(inst, REG_DIE_ID, 32'(die_id[inst]));
+    apb_write(inst, REG_IRQ_ENABLE, 32'h1FF);
+  endtask
+
+  task automatic wait_up();
+    bit [31:0] value;
+    bit up[NUM_INST];
+    longint deadline;
+    deadline = cycle + 4 * longint'(ccfg[0].latency + ccfg[1].latency) + 6000;
+    up[0] = 1'b0;
+    up[1] = 1'b0;
+    while (!(up[0] && up[1]) && cycle < deadline) begin
+      wait_cycles(32);
+      for (int i = 0; i < NUM_INST; i++) begin
+        apb_read(i, REG_LINK_STATUS, value);
+        up[i] = value[0];
+      end
+    end
+    if (!(up[0] && up[1])) fail($sformatf("link not up again on both sides by cycle %0d", cycle));
+    else $display("[cycle %0d] link up again on both instances", cycle);
+    credit_check_after = cycle + longint'(ccfg[0].latency + ccfg[1].latency) + 200;
+  endtask
+
+  // Watch for a link that goes down again after it came up
+  task automatic check_stays_up(int cycles);
+    bit [31:0] value;
+    for (int i = 0; i < NUM_INST; i++) apb_write(i, REG_IRQ_STATUS, 32'h1FF);
+    wait_cycles(cycles);
+    for (int i = 0; i < NUM_INST; i++) begin
+      apb_read(i, REG_IRQ_STATUS, value);
+      if (value[IRQ_PEER_RESET] || value[IRQ_LINK_FAIL])
+        fail($sformatf("instance %0d: IRQ_STATUS %h after the link came up again", i, value));
+      apb_read(i, REG_LINK_STATUS, value);
+      if (value[2:0] != 3'b001)
+        fail($sformatf("instance %0d: LINK_STATUS %h after the link came up again", i, value));
+    end
+  endtask
+
+  // Reset one instance under traffic
+  task automatic reset_one(int victim, int hold, bit mid_flit, int parity);
+    int survivor, marked = 0;
+    longint deadline;
+    bit [31:0] value;
+    survivor = 1 - victim;
+    apb_write(survivor, REG_IRQ_STATUS, 32'h1FF);
+    apb_write(survivor, REG_IRQ_ENABLE, 32'h1 << IRQ_PEER_RESET);
+    credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+
+    // Wait for a beat 0 to be taken, so the reset falls before its beat 1
+    if (mid_flit) begin
+      do
+      @(negedge clk);
+      while (!(tx_valid[victim] === 1'b1 && tx_sof[victim] === 1'b1 && tx_ready[victim] === 1'b1));
+      @(posedge clk);
+      $display("[cycle %0d] instance %0d sent beat 0 of a flit", cycle, victim);
+    end
+    if (total_outstanding() == 0) fail("no transaction outstanding when the reset was asserted");
+    if (cstat[victim].all_data_flits == 0) fail("no data flit sent before the reset");
+    assert_reset(victim);
+    wait_cycles(hold);
+    release_reset(victim, parity);
+    reconfigure(victim);
+
+    // Let the survivor's requests taken before it saw the peer reset end either way
+    deadline = cycle + 2 * longint'(ccfg[0].latency + ccfg[1].latency) + 4000;
+    while (irq[survivor] !== 1'b1 && cycle < deadline) @(negedge clk);
+    if (irq[survivor] !== 1'b1) fail($sformatf("instance %0d saw no peer reset", survivor));
+    else $display("[cycle %0d] instance %0d raised PEER_RESET", cycle, survivor);
+    for (int p = 0; p < NUM_PORT; p++) marked += allow_reset_outcome(survivor * NUM_PORT + p);
+    $display("[cycle %0d] %0d requests of instance %0d were taken before it saw the peer reset",
+             cycle, marked, survivor);
+    wait_up();
+    apb_read(survivor, REG_IRQ_STATUS, value);
+    if (!value[IRQ_PEER_RESET])
+      fail($sformatf("instance %0d: IRQ_STATUS %h without PEER_RESET", survivor, value));
+    apb_write(survivor, REG_IRQ_ENABLE, 32'h1FF);
+  endtask
+
+  // Reset both instances, together or one after the other
+  task automatic reset_pair(int first, int stagger, int hold);
+    credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+    if (total_outstanding() == 0) fail("no transaction outstanding when the reset was asserted");
+    if (stagger == 0) begin
+      @(negedge clk);
+      #1;
+      rst_n[0] = 1'b0;
+      rst_n[1] = 1'b0;
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        mcfg[m].go = 1'b0;
+        void'(abandon(m));
+        flush_master(m);
+      end
+      $display("[cycle %0d] reset of both instances asserted", cycle);
+      wait_cycles(hold);
+      @(negedge clk);
+      #1;
+      rst_n[0] = 1'b1;
+      rst_n[1] = 1'b1;
+      for (int m = 0; m < NUM_MASTER; m++) mcfg[m].go = 1'b1;
+      $display("[cycle %0d] reset of both instances released", cycle);
+    end else begin
+      assert_reset(first);
+      wait_cycles(stagger);
+      assert_reset(1 - first);
+      wait_cycles(hold - stagger);
+      release_reset(first, -1);
+      wait_cycles(stagger);
+      release_reset(1 - first, -1);
+    end
+    reconfigure(0);
+    reconfigure(1);
+    wait_up();
+  endtask
+
+  // Check the error counters after resets
+  task automatic reset_checks(string label);
+    bit [31:0] count[6];
+    for (int i = 0; i < NUM_INST; i++) begin
+      read_counters(i, count);
+      $display(
+          "FIGURE %s instance %0d counters: CRC %0d, SEQ %0d, REPLAY %0d, TIMEOUT %0d, SYNC %0d, PROTOCOL %0d",
+          label, i, count[0], count[1], count[2], count[3], count[4], count[5]);
+      if (count[0] != 0 || count[4] != 0 || count[5] != 0)
+        fail($sformatf(
+             "instance %0d: CNT_CRC %0d, CNT_SYNC %0d, CNT_PROTOCOL %0d after resets on a clean channel",
+             i,
+             count[0],
+             count[4],
+             count[5]
+             ));
+    end
+    $display(
+        "FIGURE %s: %0d requests dropped with a reset port, %0d caught by a peer reset ended OKAY, %0d SLVERR",
+        label, abandoned, reset_okay, reset_slverr);
+  endtask
+
+  // Reset scenarios under random traffic, then new traffic on the new session
+  task automatic test_reset(string mode, int per_port);
+    int latency;
+    latency = ccfg[0].latency;
+    reset_both(20);
+    bring_up();
+
+    // Keep every requester busy until the reset sequence is over
+    set_all(MODE_RANDOM, 1 << 24);
+    fork
+      run_phase({test_name, " with resets"}, '1);
+      begin
+        wait_cycles(3000);
+        case (mode)
+          "one_side": begin
+            reset_one(1, 40, 1'b0, -1);
+            check_stays_up(2 * latency + 1500);
+          end
+          "both": begin
+            reset_pair(0, 0, 40);
+            check_stays_up(2 * latency + 1500);
+            wait_cycles(2000);
+            reset_pair(0, 100, 150);
+            check_stays_up(2 * latency + 1500);
+            wait_cycles(2000);
+            reset_pair(1, 100, 150);
+            check_stays_up(2 * latency + 1500);
+          end
+          default: begin
+            for (int round = 0; round < 4; round++) begin
+              reset_one(round / 2, 10 + round, 1'b1, round % 2);
+              check_stays_up(2 * latency + 1500);
+              wait_cycles(1500);
+            end
+          end
+        endcase
+        $display("[cycle %0d] reset sequence done", cycle);
+        for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = mstat[m].generated + per_port;
+      end
+    join
+    final_checks(1'b0);
+    reset_checks(test_name);
+
+    // New traffic on the new session must complete cleanly
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = mstat[m].generated + per_port / 3;
+    run_phase("traffic after the resets", '1);
+    final_checks(1'b0);
+    reset_checks(test_name);
+    report_transactions();
+    report_link(0, test_name, 1'b0);
+    report_link(1, test_name, 1'b0);
+  endtask
+
   initial begin
     int latency;
     int value;
@@ -888,6 +1380,13 @@ module tb_endpoint;
       "fixed_burst": txns = 400;
       "same_id_class_change": txns = 300;
       "reset_first_cycle": txns = 200;
+      "uc2_lossy": txns = 1000;
+      "lossy_sync_corrupt": txns = 800;
+      "lossy_wrap": txns = 1200;
+      "lossy_replay_credit": txns = 800;
+      "reset_one_side": txns = 300;
+      "reset_both": txns = 300;
+      "reset_midflit": txns = 300;
       default: begin
         $display("%s: FAIL (unknown test)", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -909,6 +1408,13 @@ module tb_endpoint;
       "fixed_burst": test_fixed(txns);
       "same_id_class_change": test_same_id(txns);
       "reset_first_cycle": test_reset_first_cycle(txns);
+      "uc2_lossy": test_lossy("random", txns);
+      "lossy_sync_corrupt": test_lossy("sync_corrupt", txns);
+      "lossy_wrap": test_lossy("wrap", txns);
+      "lossy_replay_credit": test_lossy("replay_credit", txns);
+      "reset_one_side": test_reset("one_side", txns);
+      "reset_both": test_reset("both", txns);
+      "reset_midflit": test_reset("midflit", txns);
       default: ;
     endcase
     finish("");

@@ -59,6 +59,8 @@ module tbl_tb_axi_master #(
   bit     [ 1:0] last_class   [NUM_ID];
   bit            id_used      [NUM_ID];
   int            stream_index;
+  txn_t          aw_cur;
+  txn_t          ar_cur;
 
   initial begin
     rng = rng_seed(100 + M);
@@ -150,7 +152,16 @@ module tbl_tb_axi_master #(
     t.addr  = t.addr + 48'(offset);
   endfunction
 
+  // Drop every queued request and beat when the port is reset
+  function automatic void flush();
+    aw_q.delete();
+    ar_q.delete();
+    w_q.delete();
+    mstat[M].queued = 0;
+  endfunction
+
   function automatic bit [3:0] qos_for(bit [5:0] id);
+    if (mcfg[M].force_class >= 0) return {2'(mcfg[M].force_class), 2'(pick(4))};
     if (mcfg[M].qos_change_pct > 0 && chance(mcfg[M].qos_change_pct))
       qos_of_id[id] = 4'(rng_next(rng));
     return qos_of_id[id];
@@ -235,12 +246,14 @@ module tbl_tb_axi_master #(
     end else begin
       if (awvalid && !awready) mstat[M].aw_stall++;
       if (awvalid && awready) begin
+        note_accepted(M, 1'b1, aw_cur.id, aw_cur.serial);
         mstat[M].aw_sent++;
         if (mstat[M].aw_first_cycle < 0) mstat[M].aw_first_cycle = cycle;
       end
       if (!awvalid || awready) begin
         if (aw_q.size() > 0) begin
           t = aw_q.pop_front();
+          aw_cur = t;
           awvalid <= 1'b1;
           awid <= t.id;
           awaddr <= t.addr;
@@ -289,12 +302,14 @@ module tbl_tb_axi_master #(
     end else begin
       if (arvalid && !arready) mstat[M].ar_stall++;
       if (arvalid && arready) begin
+        note_accepted(M, 1'b0, ar_cur.id, ar_cur.serial);
         mstat[M].ar_sent++;
         if (mstat[M].ar_first_cycle < 0) mstat[M].ar_first_cycle = cycle;
       end
       if (!arvalid || arready) begin
         if (ar_q.size() > 0) begin
           t = ar_q.pop_front();
+          ar_cur = t;
           arvalid <= 1'b1;
           arid <= t.id;
           araddr <= t.addr;

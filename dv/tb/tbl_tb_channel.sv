@@ -18,22 +18,31 @@ module tbl_tb_channel #(
 
   localparam int DEPTH = 512;
 
-  logic   [1025:0] ring                [DEPTH];
-  longint          stamp               [DEPTH];
-  bit              ring_valid          [DEPTH];
-  int              wr_ptr = 0;
-  bit     [  63:0] rng;
+  logic   [  1025:0] ring                      [DEPTH];
+  longint            stamp                     [DEPTH];
+  bit                ring_valid                [DEPTH];
+  int                wr_ptr = 0;
+  bit     [    63:0] rng;
 
   // Flit assembly and fault state
-  bit              have_beat0 = 1'b0;
-  bit     [1023:0] beat0;
-  bit              corrupt_flit = 1'b0;
-  bit              corrupt_beat;
-  int              corrupt_bit;
-  int              drop_left = 0;
+  bit                have_beat0 = 1'b0;
+  bit     [  1023:0] beat0;
+  bit                corrupt_flit = 1'b0;
+  bit                corrupt_beat;
+  int                corrupt_bit;
+  int                drop_left = 0;
+
+  // Sender state seen at the transmit side
+  bit     [2047:128] sent_payload              [ 1024];
+  bit     [    29:0] sent_kinds                [ 1024];
+  bit     [     9:0] next_new_seq = 10'd0;
+  bit                in_replay = 1'b0;
+  int                flits_since_replay = 1000;
+  longint            sent_total                [   16];
 
   initial begin
     rng = rng_seed(300 + DIR);
+    for (int i = 0; i < 16; i++) sent_total[i] = 0;
     for (int i = 0; i < DEPTH; i++) begin
       ring_valid[i] = 1'b0;
       ring[i] = '0;
@@ -50,6 +59,125 @@ module tbl_tb_channel #(
   function automatic void format_error(string msg);
     cstat[DIR].format_errors++;
     fail($sformatf("channel %0d: %s", DIR, msg));
+  endfunction
+
+  // Count the slots of each message header in a new data flit
+  function automatic void count_credits(bit [2047:0] flit);
+    bit [127:0] header;
+    int pair, total, nstrb;
+    for (int s = 1; s < 16; s++) begin
+      if (flit[64+2*(s-1)+:2] != 2'd1) continue;
+      header = flit[128*s+:128];
+      nstrb  = header[11] ? ((header[10:6] > 5'd8) ? 2 : 1) : 0;
+      total  = 1 + nstrb + int'(header[10:6]);
+      pair   = 2 * int'(header[4:2]) + int'(header[5]);
+      if ((sent_total[pair] % 8192) + longint'(total) >= 8192) begin
+        cstat[DIR].credit_wraps++;
+        if (ccfg[DIR].wrap_drops > 0) begin
+          ccfg[DIR].wrap_drops--;
+          ccfg[DIR].drop_now = 1'b1;
+        end
+      end
+      sent_total[pair] += longint'(total);
+      credit_sent[DIR][pair] = 13'(sent_total[pair]);
+    end
+  endfunction
+
+  // Check a sync flit against the slots this side's peer has sent
+  function automatic void check_sync(bit [2047:0] flit);
+    bit [12:0] freed, held;
+    int shared;
+    if (cycle < credit_check_after) return;
+    shared = 0;
+    for (int i = 0; i < 16; i++) begin
+      freed = (i < 8) ? flit[128+16*i+:13] : flit[256+16*(i-8)+:13];
+      held  = credit_sent[1-DIR][i] - freed;
+      if (i % 2 == 0 && held > 13'd64)
+        format_error($sformatf(
+                     "sync reports %0d slots freed on VC %0d reserved pool, %0d sent: %0d held over 64",
+                     freed,
+                     i / 2,
+                     credit_sent[1-DIR][i],
+                     held
+                     ));
+      if (i % 2 == 1) shared += int'(held);
+    end
+    if (shared > 7552)
+      format_error($sformatf("sync leaves %0d shared slots held, over the pool of 7,552", shared));
+    cstat[DIR].syncs_checked++;
+  endfunction
+
+  // Follow new and replayed data flits and the advertised buffer sizes
+  function automatic void track_sender(bit [2047:0] flit);
+    bit [2:0] kind_type;
+    bit [9:0] seq, distance;
+    kind_type = flit[2:0];
+    seq = flit[17:8];
+
+    // Restart the session state on every init flit
+    if (kind_type == 3'd4) begin
+      next_new_seq = 10'd0;
+      in_replay = 1'b0;
+      for (int i = 0; i < 16; i++) begin
+        sent_total[i] = 0;
+        credit_sent[DIR][i] = 13'd0;
+      end
+      for (int v = 0; v < 8; v++)
+      if (flit[128+16*v+:16] != 16'd64)
+        format_error($sformatf(
+                     "init flit advertises %0d reserved slots for VC %0d", flit[128+16*v+:16], v));
+      if (flit[256+:16] != 16'd7552)
+        format_error($sformatf("init flit advertises %0d shared slots", flit[256+:16]));
+      return;
+    end
+
+    if (kind_type == 3'd3) check_sync(flit);
+
+    // Count credit flits sent during a replay or right after it
+    if (kind_type == 3'd2 && (in_replay || flits_since_replay < 4)) cstat[DIR].credit_near_replay++;
+
+    if (kind_type != 3'd1) begin
+      if (in_replay) begin
+        in_replay = 1'b0;
+        flits_since_replay = 0;
+      end
+      flits_since_replay++;
+      return;
+    end
+
+    if (seq == next_new_seq) begin
+      sent_payload[seq] = flit[2047:128];
+      sent_kinds[seq]   = flit[93:64];
+      if (seq == 10'd1023) cstat[DIR].seq_wraps++;
+      if (seq == 10'd1021 && ccfg[DIR].wrap_drops > 0) begin
+        ccfg[DIR].wrap_drops--;
+        ccfg[DIR].drop_now = 1'b1;
+      end
+      next_new_seq = seq + 10'd1;
+      count_credits(flit);
+      if (in_replay) begin
+        in_replay = 1'b0;
+        flits_since_replay = 0;
+      end
+      flits_since_replay++;
+      if (ccfg[DIR].measure) begin
+        for (int s = 1; s < 16; s++) if (flit[64+2*(s-1)+:2] != 2'd0) cstat[DIR].new_slots++;
+      end
+      return;
+    end
+
+    // Check a replayed flit against the flit first sent with its number
+    distance = next_new_seq - seq;
+    if (distance > 10'd512) begin
+      format_error($sformatf("data flit %0d sent with %0d as the next new number", seq, next_new_seq
+                   ));
+      return;
+    end
+    if (sent_payload[seq] != flit[2047:128] || sent_kinds[seq] != flit[93:64])
+      format_error($sformatf("replayed flit %0d differs from the flit first sent", seq));
+    if (!in_replay) cstat[DIR].replays++;
+    in_replay = 1'b1;
+    cstat[DIR].replayed_flits++;
   endfunction
 
   // Check slot 0 of a sent flit and count its slots
@@ -93,6 +221,7 @@ module tbl_tb_channel #(
     if (kind_type == 3'd2 && (slot0[32] || slot0[45]))
       format_error("credit flit with slot 0 credit fields set");
     if (kind_type != 3'd4 && slot0[4]) format_error("init-ack bit outside an init flit");
+    track_sender(flit);
 
     if (!ccfg[DIR].measure) return;
     cstat[DIR].flits++;
@@ -149,11 +278,27 @@ module tbl_tb_channel #(
       corrupt_beat = pick(2) == 1;
       corrupt_bit  = pick(1024);
       if (drop_left > 0) drop_left--;
-      else if (ccfg[DIR].drop_one_in > 0 && pick(ccfg[DIR].drop_one_in) == 0)
+      else if (ccfg[DIR].drop_now || (ccfg[DIR].drop_one_in > 0 && pick(
+              ccfg[DIR].drop_one_in
+          ) == 0)) begin
         drop_left = ccfg[DIR].drop_burst - 1;
-      else drop_left = -1;
-      if (drop_left >= 0) cstat[DIR].dropped++;
-      else if (corrupt_flit) cstat[DIR].corrupted++;
+        ccfg[DIR].drop_now = 1'b0;
+      end else drop_left = -1;
+
+      // Corrupt only the chosen flit types, and every one of them during a forced run
+      if (!ccfg[DIR].corrupt_types[tx_data[2:0]]) corrupt_flit = 1'b0;
+      else if (ccfg[DIR].corrupt_run > 0 && drop_left < 0) begin
+        corrupt_flit = 1'b1;
+        ccfg[DIR].corrupt_run--;
+      end
+      if (drop_left >= 0) begin
+        cstat[DIR].dropped++;
+        if (tx_data[2:0] == 3'd1) cstat[DIR].lost_data++;
+      end else if (corrupt_flit) begin
+        cstat[DIR].corrupted++;
+        cstat[DIR].corrupted_type[tx_data[2:0]]++;
+        if (tx_data[2:0] == 3'd1) cstat[DIR].lost_data++;
+      end
     end
     if (keep && drop_left >= 0) keep = 1'b0;
     if (keep && corrupt_flit && drop_left < 0 && corrupt_beat == !tx_sof)

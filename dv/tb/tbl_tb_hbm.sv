@@ -201,6 +201,17 @@ module tbl_tb_hbm #(
       awready <= 1'b0;
       wready  <= 1'b0;
       arready <= 1'b0;
+
+      // Forget the transactions of a controller that is reset under traffic
+      aw_q.delete();
+      w_q.delete();
+      for (int i = 0; i < NUM_HBM_ID; i++) begin
+        b_pend[i].delete();
+        r_pend[i].delete();
+      end
+      w_beat = 0;
+      hstat[INST].active = 0;
+      hstat[INST].pending = 0;
     end else begin
       if (awvalid && awready) begin
         check_burst("write", awid, awaddr, awlen, awsize, awburst);
@@ -267,6 +278,8 @@ module tbl_tb_hbm #(
     int id;
     if (!rst_n) begin
       rvalid <= 1'b0;
+      r_busy = 1'b0;
+      r_beat = 0;
     end else begin
       if (rvalid && rready) begin
         hstat[INST].rd_bytes += longint'(1) << r_cur.size;
@@ -300,13 +313,21 @@ module tbl_tb_hbm #(
     end
   end
 
+  function automatic bit same_known(bit [511:0] a, bit [511:0] b, bit [63:0] unknown);
+    for (int i = 0; i < 64; i++) if (!unknown[i] && a[8*i+:8] != b[8*i+:8]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Compare the memory with the reference model's expected contents
   function automatic int compare_memory();
     int bad = 0;
     foreach (mem[line]) begin
       bit [511:0] expected;
+      bit [ 63:0] unknown;
       int first_byte, count;
       expected = exp_line(INST, {line, 6'h0});
+      unknown  = unknown_bytes(INST, {line, 6'h0});
+      for (int b = 0; b < 64; b++) if (unknown[b]) expected[8*b+:8] = mem[line][8*b+:8];
       if (mem[line] != expected) begin
         bad++;
         count = 0;
@@ -334,8 +355,8 @@ module tbl_tb_hbm #(
     foreach (exp_mem[key]) begin
       if (int'(key[42]) == INST && !mem.exists(
               key[41:0]
-          ) && exp_mem[key] != pattern_line(
-              INST, key[41:0]
+          ) && !same_known(
+              exp_mem[key], pattern_line(INST, key[41:0]), unknown_bytes(INST, {key[41:0], 6'h0})
           )) begin
         bad++;
         if (bad <= 8)

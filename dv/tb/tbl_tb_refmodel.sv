@@ -29,6 +29,8 @@ package tbl_tb_ref;
     bit        has_line;
     bit [11:0] line;
     bit [31:0] serial;
+    bit        accepted;
+    bit        may_fail;
   } txn_t;
 
   // Requester settings, written by the test before it raises go
@@ -47,6 +49,7 @@ package tbl_tb_ref;
     int rready_pct;
     int max_outstanding;
     int stream_start;
+    int force_class;
     bit go;
   } master_cfg_t;
 
@@ -96,25 +99,38 @@ package tbl_tb_ref;
     int corrupt_one_in;
     int drop_one_in;
     int drop_burst;
+    int corrupt_run;
+    int wrap_drops;
+    bit [7:0] corrupt_types;
+    bit drop_now;
     bit measure;
     bit check_format;
   } chan_cfg_t;
 
   typedef struct packed {
-    longint flits;
-    longint data_flits;
-    longint idle_flits;
-    longint credit_flits;
-    longint sync_flits;
-    longint init_flits;
-    longint msg_slots;
-    longint three_write_flits;
-    longint whole_writes;
-    longint all_flits;
-    longint all_data_flits;
-    int     corrupted;
-    int     dropped;
-    int     format_errors;
+    longint         flits;
+    longint         data_flits;
+    longint         idle_flits;
+    longint         credit_flits;
+    longint         sync_flits;
+    longint         init_flits;
+    longint         msg_slots;
+    longint         three_write_flits;
+    longint         whole_writes;
+    longint         all_flits;
+    longint         all_data_flits;
+    longint         new_slots;
+    bit [7:0][31:0] corrupted_type;
+    int             lost_data;
+    int             seq_wraps;
+    int             credit_wraps;
+    int             replays;
+    int             replayed_flits;
+    int             credit_near_replay;
+    int             syncs_checked;
+    int             corrupted;
+    int             dropped;
+    int             format_errors;
   } chan_stat_t;
 
   master_cfg_t mcfg[NUM_MASTER];
@@ -138,6 +154,7 @@ package tbl_tb_ref;
     c.bready_pct = 80;
     c.rready_pct = 80;
     c.max_outstanding = 1024;
+    c.force_class = -1;
     return c;
   endfunction
 
@@ -156,6 +173,10 @@ package tbl_tb_ref;
     c.corrupt_one_in = 0;
     c.drop_one_in = 0;
     c.drop_burst = 8;
+    c.corrupt_run = 0;
+    c.wrap_drops = 0;
+    c.corrupt_types = 8'hFF;
+    c.drop_now = 1'b0;
     c.measure = 1'b0;
     c.check_format = 1'b1;
     return c;
@@ -170,6 +191,18 @@ package tbl_tb_ref;
 
   // Expected memory of each instance's HBM, one 64 B line per entry
   bit [511:0] exp_mem[bit [42:0]];
+
+  // Bytes left undefined by a write that a reset cut short, until rewritten
+  bit [63:0] unk_mem[bit [42:0]];
+
+  // Outcomes of transactions caught by a reset
+  int abandoned = 0;
+  int reset_okay = 0;
+  int reset_slverr = 0;
+
+  // Slots of new data flits per sending instance and (VC, pool), modulo 8,192
+  bit [12:0] credit_sent[NUM_INST][16];
+  longint credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // Outstanding transactions per (master, ID) in request order
   txn_t rd_pend[NUM_MASTER * NUM_ID][$];
@@ -276,9 +309,18 @@ package tbl_tb_ref;
 
   function automatic void exp_write(int inst, bit [47:0] addr, bit [511:0] data, bit [63:0] strb);
     bit [511:0] line;
+    bit [ 42:0] key;
+    key  = mem_key(inst, addr);
     line = exp_line(inst, addr);
     for (int b = 0; b < 64; b++) if (strb[b]) line[8*b+:8] = data[8*b+:8];
-    exp_mem[mem_key(inst, addr)] = line;
+    exp_mem[key] = line;
+    if (unk_mem.exists(key)) unk_mem[key] &= ~strb;
+  endfunction
+
+  function automatic bit [63:0] unknown_bytes(int inst, bit [47:0] addr);
+    bit [42:0] key;
+    key = mem_key(inst, addr);
+    return unk_mem.exists(key) ? unk_mem[key] : 64'h0;
   endfunction
 
   // Beat address of an AXI burst
@@ -308,6 +350,18 @@ package tbl_tb_ref;
     return 1 - inst;
   endfunction
 
+  // Mark every byte lane of a write as undefined in the peer's memory
+  function automatic void mark_unknown(int m, txn_t t);
+    bit [47:0] a;
+    bit [42:0] key;
+    if (!t.is_write || t.is_fixed) return;
+    for (int n = 0; n <= int'(t.len); n++) begin
+      a = beat_addr(t.addr, t.len, t.size, t.burst, n);
+      key = mem_key(peer(m / NUM_PORT), a);
+      unk_mem[key] = unknown_bytes(peer(m / NUM_PORT), a) | lane_mask(a, t.size);
+    end
+  endfunction
+
   // Register a request in its ID's order queue
   function automatic void add_request(int m, txn_t t);
     int k;
@@ -326,6 +380,53 @@ package tbl_tb_ref;
     else rd_done[m]++;
   endfunction
 
+  // Note the address handshake of a request
+  function automatic void note_accepted(int m, bit is_write, bit [5:0] id, bit [31:0] serial);
+    int k;
+    k = m * NUM_ID + int'(id);
+    if (is_write) begin
+      for (int j = 0; j < wr_pend[k].size(); j++)
+      if (wr_pend[k][j].serial == serial) wr_pend[k][j].accepted = 1'b1;
+    end else begin
+      for (int j = 0; j < rd_pend[k].size(); j++)
+      if (rd_pend[k][j].serial == serial) rd_pend[k][j].accepted = 1'b1;
+    end
+  endfunction
+
+  // Let every request a port has taken end with OKAY or SLVERR
+  function automatic int allow_reset_outcome(int m);
+    int count = 0;
+    for (int k = m * NUM_ID; k < (m + 1) * NUM_ID; k++) begin
+      for (int j = 0; j < wr_pend[k].size(); j++)
+      if (wr_pend[k][j].accepted) begin
+        wr_pend[k][j].may_fail = 1'b1;
+        count++;
+      end
+      for (int j = 0; j < rd_pend[k].size(); j++)
+      if (rd_pend[k][j].accepted) begin
+        rd_pend[k][j].may_fail = 1'b1;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Drop every request of a requester that is reset with its port
+  function automatic int abandon(int m);
+    int count = 0;
+    for (int k = m * NUM_ID; k < (m + 1) * NUM_ID; k++) begin
+      for (int j = 0; j < wr_pend[k].size(); j++) mark_unknown(m, wr_pend[k][j]);
+      count += wr_pend[k].size() + rd_pend[k].size();
+      wr_pend[k].delete();
+      rd_pend[k].delete();
+      rd_beat[k] = 0;
+    end
+    for (int l = 0; l < NUM_LINES; l++) line_busy[m*NUM_LINES+l] = 1'b0;
+    outstanding[m] = 0;
+    abandoned += count;
+    return count;
+  endfunction
+
   // Check a write response against the oldest write of its ID
   function automatic void check_b(int m, bit [5:0] id, bit [1:0] resp);
     int   k;
@@ -336,7 +437,14 @@ package tbl_tb_ref;
       return;
     end
     t = wr_pend[k].pop_front();
-    if (resp != t.exp_resp)
+    if (t.may_fail && !t.is_fixed && (resp == RESP_OKAY || resp == RESP_SLVERR)) begin
+      if (resp == RESP_SLVERR) begin
+        mark_unknown(m, t);
+        reset_slverr++;
+      end else begin
+        reset_okay++;
+      end
+    end else if (resp != t.exp_resp)
       fail($sformatf(
            "master %0d: write %0d (ID %0d addr %h burst %0d) BRESP %0d, expected %0d",
            m,
@@ -353,6 +461,7 @@ package tbl_tb_ref;
   // Check one read beat against the peer's expected memory
   function automatic void check_r(int m, bit [5:0] id, bit [511:0] data, bit [1:0] resp, bit last);
     int k, n, bad;
+    bit           lenient;
     txn_t         t;
     bit   [ 47:0] a;
     bit   [ 63:0] mask;
@@ -364,7 +473,12 @@ package tbl_tb_ref;
     end
     t = rd_pend[k][0];
     n = rd_beat[k];
-    if (resp != t.exp_resp)
+    lenient = t.may_fail && !t.is_fixed && (resp == RESP_OKAY || resp == RESP_SLVERR);
+    if (lenient && n == int'(t.len)) begin
+      if (resp == RESP_SLVERR) reset_slverr++;
+      else reset_okay++;
+    end
+    if (!lenient && resp != t.exp_resp)
       fail($sformatf(
            "master %0d: read %0d (ID %0d addr %h) beat %0d RRESP %0d, expected %0d",
            m,
@@ -387,9 +501,10 @@ package tbl_tb_ref;
            n
            ));
     a    = beat_addr(t.addr, t.len, t.size, t.burst, n);
-    mask = lane_mask(a, t.size);
-    exp  = t.is_fixed ? '0 : exp_line(peer(m / NUM_PORT), a);
-    bad  = 0;
+    mask = lane_mask(a, t.size) & ~unknown_bytes(peer(m / NUM_PORT), a);
+    if (lenient && resp == RESP_SLVERR) mask = '0;
+    exp = t.is_fixed ? '0 : exp_line(peer(m / NUM_PORT), a);
+    bad = 0;
     for (int b = 0; b < 64; b++) if (mask[b] && data[8*b+:8] != exp[8*b+:8]) bad++;
     if (bad != 0)
       fail($sformatf(
