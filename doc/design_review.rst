@@ -36,7 +36,8 @@ First review
      - high
      - None is possible within go-back-N. The figure is measured and listed as a
        known miss.
-     - use case 2 throughput test (not built yet)
+     - ``uc2_lossy_l200`` and ``uc2_lossy_l400`` (throughput printed beside the
+       target)
    * - 3
      - Two grants in one cycle to 17-slot messages of two VCs charged to a
        shared pool with 20 credits left send 34 slots and overflow the
@@ -72,8 +73,8 @@ First review
      - high
      - A side that initializes ignores every flit until the peer's init, and
        counters restart at init. Init flits carry no credit fields.
-     - ``tbl_link_msgs`` model, ``rx_unit`` (link control); reset under
-       traffic at the top level is not built yet
+     - ``reset_one_side_l200``, ``reset_one_side_l400``, ``tbl_link_msgs``
+       model, ``rx_unit`` (link control)
    * - 7
      - Init-ack flits still in the channel reach a side that has just come up,
        which takes them as a peer reset, and so on forever. A single corrupted
@@ -82,7 +83,8 @@ First review
      - Only an init flit with init-ack clear means a peer reset, init-ack flits
        are ignored while up, and a side comes up on any good flit with the
        link-up bit set.
-     - ``tbl_link_msgs`` model, ``rx_unit`` (link control)
+     - ``reset_both``, corrupted init flits in every lossy test,
+       ``tbl_link_msgs`` model, ``rx_unit`` (link control)
    * - 8
      - A reset between beat 0 and beat 1 of a flit, or one that ends on an odd
        cycle, leaves the receiver pairing beats one off, so every flit fails its
@@ -90,7 +92,7 @@ First review
      - high
      - A start-of-flit bit on every PCS beat. The receiver aligns on it and drops
        a half-assembled flit.
-     - ``rx_unit`` (mid-flit restart)
+     - ``reset_midflit``, ``rx_unit`` (mid-flit restart)
    * - 9
      - Eight 1-slot messages on eight VCs whose tail rows hold 7 slots fill
        eight rows in one beat. With one tail row per VC and four single-port

@@ -40,7 +40,7 @@ Figure                                  Target   Measured by
 ======================================  =======  ==========================================
 flit capacity used, use case 1          >= 90%   ``uc1_random`` at L = 200 and L = 400
 flits with three streamed 64 B writes   >= 95%   ``uc1_stream64``
-lossy throughput, use case 2            >= 85%   use case 2 test (not built yet)
+lossy throughput, use case 2            >= 85%   ``uc2_lossy`` at L = 200 and L = 400
 standalone credit flits                 <= 1%    use case 5 test (not built yet)
 freed slot to credit at the sender      <= 64 +  use case 5 test (not built yet)
                                         L
@@ -72,6 +72,18 @@ Test                       Scenario
 ``same_id_class_change``   one ID alternating between classes keeps its order
 ``reset_first_cycle``      no port accepts a transfer in reset, and every port takes an
                            access in the first cycle after reset
+``uc2_lossy``              one flit in 1,000 corrupted, of every type, and bursts of 8
+                           flits dropped; nothing lost, duplicated or reordered; error
+                           counters consistent with the faults injected
+``lossy_sync_corrupt``     sync flits corrupted several in a row
+``lossy_wrap``             sequence numbers and credit counters wrap, with a loss burst
+                           at the wrap
+``lossy_replay_credit``    a replay starting while a standalone credit flit is due
+``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
+                           the initial credit exchange and new traffic
+``reset_both``             both instances reset at once and 100 cycles apart
+``reset_midflit``          reset between the two beats of a flit, released on an even
+                           and on an odd cycle
 =========================  ================================================================
 
 Unit tests
@@ -116,12 +128,11 @@ Corner cases
 ------------
 
 The corner cases of the requirements and the reviews, with the test that covers
-each, are kept in ``doc/design_review.rst``. Those of the lossy link (a
-corrupted sync flit, counter wrap during a loss burst, a replay that starts
-while a credit flit is due, one or both sides reset under traffic, reset
-between the beats of a flit released on either cycle parity) are planned for the
-lossy-link tests, and are covered meanwhile at unit level where the table says
-so.
+each, are kept in ``doc/design_review.rst``. The lossy-link corner cases have
+the top-level tests above. The testbench cannot see the sender's credit counts,
+so at each sync it checks only that no pool holds more than its size, counted
+against the slots the peer has sent. The exact equality of the two views is
+checked by the ``credit`` unit test and the ``tbl_link_msgs`` model.
 
 Cover points
 ------------
