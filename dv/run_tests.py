@@ -37,8 +37,13 @@ def load_tests():
     return tests
 
 
+def build_key(test):
+    stem = os.path.splitext(os.path.basename(test["flist"]))[0]
+    return (stem, test["top"], test["sim"])
+
+
 def build_dir(args, test):
-    return os.path.join(args.build, "%s_%s" % (test["top"], test["sim"]))
+    return os.path.join(args.build, "_".join(build_key(test)))
 
 
 def run(cmd, log, timeout):
@@ -123,8 +128,7 @@ def main():
     for test in tests:
         if test["sim"] != "verilator":
             continue
-        key = (test["top"], test["sim"])
-        builds.setdefault(key, test)
+        builds.setdefault(build_key(test), test)
     build_ok = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
         futures = {pool.submit(build, args, test): key for key, test in builds.items()}
@@ -132,7 +136,7 @@ def main():
             key = futures[future]
             code, log = future.result()
             build_ok[key] = code == 0
-            print("build %-24s %-10s %s" % (key[0], key[1], "ok" if code == 0 else
+            print("build %-24s %-10s %s" % (key[0], key[2], "ok" if code == 0 else
                                             "FAILED (see %s)" % log), flush=True)
 
     # Run the tests
@@ -140,7 +144,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = {}
         for test in tests:
-            key = (test["top"], test["sim"])
+            key = build_key(test)
             if test["sim"] == "verilator" and not build_ok.get(key, False):
                 results[test["name"] + "/" + test["sim"]] = (False, 0.0, "build failed")
                 continue
