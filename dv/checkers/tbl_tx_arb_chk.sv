@@ -12,7 +12,6 @@ module tbl_tx_arb_chk #(
     input logic [NSRC-1:0] desc_head_valid,
     input logic [NSRC-1:0] desc_next_valid,
     input logic [NSRC-1:0] desc_pop,
-    input logic [NSRC-1:0] popped_q,
     input logic [NSRC-1:0] pick1,
     input logic [NSRC-1:0] pick2,
     input logic grant1,
@@ -40,11 +39,6 @@ module tbl_tx_arb_chk #(
   a_pop_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_pop == $past(granted))
   else $error("queue pop does not follow the grant by one cycle");
-
-  // The level select and the pops run on separate copies of the grants
-  a_pop_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) popped_q == desc_pop)
-  else $error("grant copies for the level select and the queue pops differ");
 
   // A grant behind a pop still in flight takes the second message
   a_grant_visible :
@@ -96,7 +90,6 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .desc_head_valid(desc_head_valid),
     .desc_next_valid(desc_next_valid),
     .desc_pop       (desc_pop),
-    .popped_q       (popped_q),
     .pick1          (pick1),
     .pick2          (pick2),
     .grant1         (grant1),

@@ -279,14 +279,6 @@ module tbl_tx_arb #(
   reg [1:0] n_cap[0:NVC-1];
   reg [1:0] n_sh;
 
-  // Keep a separate copy of the grants for the queue pops and the offer select.
-  // The pops fan out to all the queues, and on a shared register they would load
-  // the start of the pick path. The keep attribute stops synthesis from merging
-  // the copy back into pick1_q and pick2_q.
-  (* keep *) reg [NSRC-1:0] pick1_pop_q;
-  (* keep *) reg [NSRC-1:0] pick2_pop_q;
-  wire [NSRC-1:0] pop_q = pick1_pop_q | pick2_pop_q;
-
   // Levels of the message each source offers now. The levels were formed before
   // the grants of the last two cycles had popped their queues.
   reg [NSRC-1:0] pick1_q, pick2_q;
@@ -400,7 +392,7 @@ module tbl_tx_arb #(
   wire grant2 = enable & |pick2;
 
   // Pop the queues from the registered grants
-  assign desc_pop = pop_q;
+  assign desc_pop = popped_q;
 
   // Count the new grants per pool and cap for the next pick
   wire pool1 = ~|(pick1 & res1);
@@ -430,7 +422,7 @@ module tbl_tx_arb #(
   integer os;
   always @(*) begin
     for (os = 0; os < NSRC; os = os + 1) begin
-      if (pop_q[os]) begin
+      if (popped_q[os]) begin
         offer_slots[5*os+:5]  = desc_next_slots[5*os+:5];
         offer_charge[5*os+:5] = desc_next_charge[5*os+:5];
         offer_rows[2*os+:2]   = desc_next_rows[2*os+:2];
@@ -501,8 +493,6 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= {NVC{1'b0}};
       pick1_q <= {NSRC{1'b0}};
       pick2_q <= {NSRC{1'b0}};
-      pick1_pop_q <= {NSRC{1'b0}};
-      pick2_pop_q <= {NSRC{1'b0}};
       popped2_q <= {NSRC{1'b0}};
       n_sh <= 2'd0;
       for (rn = 0; rn < NVC; rn = rn + 1) begin
@@ -522,8 +512,6 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= repl_port_d;
       pick1_q <= grant1 ? pick1 : {NSRC{1'b0}};
       pick2_q <= grant2 ? pick2 : {NSRC{1'b0}};
-      pick1_pop_q <= grant1 ? pick1 : {NSRC{1'b0}};
-      pick2_pop_q <= grant2 ? pick2 : {NSRC{1'b0}};
       popped2_q <= lc_flush ? {NSRC{1'b0}} : popped_q;
       n_sh <= n_sh_d;
       for (rn = 0; rn < NVC; rn = rn + 1) begin
