@@ -63,12 +63,14 @@ by `make synth`. The targets are those of the requirements.
 
 | Figure | Target | Measured |
 |---|---|---|
-| flit capacity used, random 64-256 B traffic, L = 200 (`uc1_random_l200`) | >= 90% | 56 to 58% |
-| flit capacity used, random traffic, L = 400 (`uc1_random_l400`) | >= 90% | 42% |
+| flit capacity used, random 64-256 B traffic, L = 200 (`uc1_random_l200`) | >= 90% | 56 to 57% |
+| flit capacity used, random traffic, L = 400 (`uc1_random_l400`) | >= 90% | 41 to 42% |
+| flit capacity used, reads and writes, L = 400 (`review_replay_sizing`) | >= 90% | 39 to 40% |
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 64% |
-| flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 13 to 15% |
-| throughput with 1 flit in 1,000 corrupted and drop bursts, L = 200 (`uc2_lossy_l200`) | >= 85% | 46% |
-| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 32% |
+| flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 13 to 18% |
+| read responses through the HBM port (`review_hbm_merge`) | >= 90% | 22% |
+| payload carrying new messages, 1 flit in 1,000 corrupted and drop bursts, L = 200 (`uc2_lossy_l200`) | >= 85% | 44 to 45% |
+| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 29 to 30% |
 | flits with three 64 B writes, packer alone (`tx_packer`) | >= 95% | 100% |
 | payload slots used, random messages, packer alone (`tx_packer`) | >= 90% | 100% |
 | 64 B writes in four classes, inbound bridge alone (`axi_in`) | line rate | 96% |
@@ -85,18 +87,20 @@ the causes found so far.
 
 ## Known issues
 
-- Use case 1 throughput is 56 to 58% at L = 200 and 42% at L = 400 against 90%.
+- Use case 1 throughput is 56 to 57% at L = 200 and 41 to 42% at L = 400 against 90%.
   Two causes are known. The AXI ports of the outbound bridge split one burst at
   a time, and a burst whose ID must change class waits there for the ID's
   outstanding requests, so it holds up every other ID of its port for a round
-  trip (with no class changes the figure rises from 55 to 67%). The consumers
+  trip (in one run of the same traffic with no class changes, on the design
+  before the inbound bridge's rate fixes, the figure rose from 55 to 67%). The consumers
   of the receive buffer then drain more slowly than the link delivers, so the
   shared pool fills and the senders run out of credits.
-- Streamed 64 B writes fill 64% of the link and 13 to 15% of flits three to a
-  flit, against 90% and 95%. The testbench's four ports stream in one class, and
+- Streamed 64 B writes fill 64% of the link and 13 to 18% of flits three to a
+  flit, against 90% and 95%, and streamed 64 B reads fill 22% of the return
+  link. The testbench's four ports stream in one class, and
   the inbound bridge sends write responses of one class at most one per cycle,
   because a source row carries one message.
-- Lossy throughput is 46% at L = 200 and 32% at L = 400 against 85%. Go-back-N
+- Lossy throughput is 44 to 45% at L = 200 and 29 to 30% at L = 400 against 85%. Go-back-N
   bounds it near 82% and 70% (design-review finding 2); the rest is the
   use case 1 shortfall above.
 - The exact equality of the sender's credit view and the receiver's free space
