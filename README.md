@@ -133,5 +133,7 @@ the causes found so far.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
-- The Verilator build of the two-instance testbench takes about 6 minutes on 8
-  cores, and the house simulator takes several minutes for each top-level test.
+- `make lint elab test` took about 22 minutes on 8 cores (47 tests), against an
+  aim of ten. Most of it is the C++ compile of the two-instance testbench for
+  Verilator, about 15 minutes, and the house simulator takes one to three
+  minutes for each top-level test.
