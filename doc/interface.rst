@@ -401,7 +401,9 @@ flits with init-ack set. It becomes up when it receives an init flit with
 init-ack set, or any good flit with the link-up bit set. From then on the
 sender's credits are the sizes in the peer's init flit.
 
-A side that is up takes an init flit with init-ack clear as a peer reset, and
+A side that is still initializing takes further init flits from the peer
+without starting again, because it has accepted nothing from the peer yet. A
+side that is up takes an init flit with init-ack clear as a peer reset, and
 ignores init flits with init-ack set. Because the channel keeps order,
 everything after the peer's init belongs to the new session.
 
