@@ -215,7 +215,7 @@ module tbl_axi_in_req #(
   // Locate the headers in the row
   wire [3:0] pa_avail = pr_end - {1'b0, pr_fst};
   wire [5:0] pa_p1 = {3'd0, pr_fst} + {1'b0, pr_rem_q};
-  wire pa_h1 = pr_run && (pa_p1 < {2'd0, pr_end});
+  wire pa_h1 = pr_run && ({1'b0, pr_rem_q} < {2'd0, pa_avail});
   wire [2:0] pa_i1 = pa_p1[2:0];
   wire [5:0] pa_p2 = {1'b0, hd_next[pa_i1]};
   wire pa_h2 = pa_h1 && (pa_p2 < {2'd0, pr_end});
@@ -231,49 +231,106 @@ module tbl_axi_in_req #(
   wire pa_bq_rd = (bq_free > {2'd0, bq_pend});
   wire pa_bq_wr = pa_bq_rd && (bq_free_data > {1'b0, bq_pend && !bq_pend_read});
 
-  // Join or open with the first header
-  wire [1:0] pa_s1 = hd_slot[pa_i1];
-  wire pa_tc1 = tc_valid && (tc_slot == pa_s1);
-  wire pa_res1 = rq_class_ok[pr_vc_q] && (hd_read[pa_i1] ? rq_idx_ok_rd : rq_idx_ok_wr);
-  wire pa_m1 = hd_join[pa_i1] && !pa_tc1;
-  wire pa_blk1 = hd_partial[pa_i1] && pa_cs_any;
-  wire pa_new1 = pa_h1 && !hd_skip[pa_i1] && !pa_m1 && !pa_blk1;
-  wire pa_ok1 = bs_read[pa_s1] ? pa_bq_rd : pa_bq_wr;
-  wire pa_close1 = pa_new1 && bs_open[pa_s1] && pa_ok1 && !tc_valid;
-  wire pa_open1 = pa_new1 && (!bs_open[pa_s1] || pa_close1 || pa_tc1) && pa_res1;
-  wire pa_take1 = pa_h1 && (hd_skip[pa_i1] || pa_m1 || pa_open1);
-
-  // Join or open with the second header, in the first header's slot or in another one
-  wire [1:0] pa_s2 = hd_slot[pa_i2];
-  wire pa_same_slot = (pa_s2 == pa_s1);
-  wire pa_tc2 = tc_valid && (tc_slot == pa_s2);
-  wire pa_res2 = rq_class_ok[pr_vc_q] && (hd_read[pa_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
-  wire pa_same12 = hd_cont[pa_i1];
-  wire pa_m2_old = pa_m1 && pa_same12 && (bs_nmsg[5*pa_s1+:5] + 5'd1 != MAX_MSGS[4:0]);
-  wire pa_m2_new = pa_open1 && pa_same12;
-  wire pa_m2_other = !pa_same_slot && hd_join[pa_i2] && !pa_tc2;
-  wire pa_m2 = pa_m2_old || pa_m2_new || pa_m2_other;
-  wire pa_blk2 = hd_partial[pa_i2] && pa_cs_any;
-  wire pa_new2 = pa_h2 && pa_take1 && (pa_m1 || pa_open1) && !hd_skip[pa_i2] && !pa_m2 &&
-      !pa_blk2 && !pa_open1 && (!pa_same_slot || pa_m1);
-  wire pa_shut2 = pa_same_slot || bs_open[pa_s2];
-  wire pa_ok2 = pa_same_slot ? (bs_read[pa_s1] ? pa_bq_rd : pa_bq_wr) :
-      (bs_read[pa_s2] ? pa_bq_rd : pa_bq_wr);
-  wire pa_close2 = pa_new2 && pa_shut2 && pa_ok2 && !tc_valid;
-  wire pa_open2 = pa_new2 && (!pa_shut2 || pa_close2 || (pa_tc2 && !pa_same_slot)) && pa_res2;
-  wire pa_take2 = pa_h2 && pa_take1 && (pa_m1 || pa_open1) && (pa_m2 || pa_open2);
-
-  // Find the end of the slots taken
-  reg [5:0] pa_e;
+  // Decide the takes for every slot the first header may sit in, from flops, while the
+  // position of the first header is added. The position then selects one of eight.
+  reg [7:0] pc_m1;
+  reg [7:0] pc_open1;
+  reg [7:0] pc_close1;
+  reg [7:0] pc_take1;
+  reg [7:0] pc_m2_old;
+  reg [7:0] pc_m2_new;
+  reg [7:0] pc_m2_other;
+  reg [7:0] pc_open2;
+  reg [7:0] pc_close2;
+  reg [7:0] pc_take2;
+  reg [7:0] pc_pop;
+  reg [7:0] pc_done;
+  reg [5:0] pc_e[0:7];
+  reg [5:0] pc_p2;
+  reg [5:0] pc_p3;
+  reg [2:0] pc_i2;
+  reg pc_h2;
+  reg [1:0] pc_s1;
+  reg [1:0] pc_s2;
+  reg pc_tc1;
+  reg pc_tc2;
+  reg pc_res1;
+  reg pc_res2;
+  reg pc_new1;
+  reg pc_new2;
+  reg pc_same_slot;
+  reg pc_same12;
+  reg pc_shut2;
+  reg pc_ok1;
+  reg pc_ok2;
+  integer c;
   always @* begin
-    if (!pa_h1) pa_e = {2'd0, pr_end};
-    else if (!pa_take1) pa_e = pa_p1;
-    else if (!pa_h2) pa_e = {2'd0, pr_end};
-    else if (!pa_take2) pa_e = pa_p2;
-    else if (pa_p3 < {2'd0, pr_end}) pa_e = pa_p3;
-    else pa_e = {2'd0, pr_end};
+    for (c = 0; c < 8; c = c + 1) begin
+      // Join or open with the first header
+      pc_s1 = hd_slot[c];
+      pc_tc1 = tc_valid && (tc_slot == pc_s1);
+      pc_res1 = rq_class_ok[pr_vc_q] && (hd_read[c] ? rq_idx_ok_rd : rq_idx_ok_wr);
+      pc_m1[c] = hd_join[c] && !pc_tc1;
+      pc_new1 = !hd_skip[c] && !pc_m1[c] && !(hd_partial[c] && pa_cs_any);
+      pc_ok1 = bs_read[pc_s1] ? pa_bq_rd : pa_bq_wr;
+      pc_close1[c] = pc_new1 && bs_open[pc_s1] && pc_ok1 && !tc_valid;
+      pc_open1[c] = pc_new1 && (!bs_open[pc_s1] || pc_close1[c] || pc_tc1) && pc_res1;
+      pc_take1[c] = hd_skip[c] || pc_m1[c] || pc_open1[c];
+
+      // Join or open with the second header, in the first header's slot or in another one
+      pc_p2 = {1'b0, hd_next[c]};
+      pc_h2 = (pc_p2 < {2'd0, pr_end});
+      pc_i2 = pc_p2[2:0];
+      pc_p3 = {1'b0, hd_next[pc_i2]};
+      pc_s2 = hd_slot[pc_i2];
+      pc_same_slot = (pc_s2 == pc_s1);
+      pc_tc2 = tc_valid && (tc_slot == pc_s2);
+      pc_res2 = rq_class_ok[pr_vc_q] && (hd_read[pc_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
+      pc_same12 = hd_cont[c];
+      pc_m2_old[c] = pc_m1[c] && pc_same12 && (bs_nmsg[5*pc_s1+:5] + 5'd1 != MAX_MSGS[4:0]);
+      pc_m2_new[c] = pc_open1[c] && pc_same12;
+      pc_m2_other[c] = !pc_same_slot && hd_join[pc_i2] && !pc_tc2;
+      pc_new2 = pc_h2 && pc_take1[c] && (pc_m1[c] || pc_open1[c]) && !hd_skip[pc_i2] &&
+          !(pc_m2_old[c] || pc_m2_new[c] || pc_m2_other[c]) && !(hd_partial[pc_i2] && pa_cs_any) &&
+          !pc_open1[c] && (!pc_same_slot || pc_m1[c]);
+      pc_shut2 = pc_same_slot || bs_open[pc_s2];
+      pc_ok2 = pc_same_slot ? pc_ok1 : (bs_read[pc_s2] ? pa_bq_rd : pa_bq_wr);
+      pc_close2[c] = pc_new2 && pc_shut2 && pc_ok2 && !tc_valid;
+      pc_open2[c] = pc_new2 && (!pc_shut2 || pc_close2[c] || (pc_tc2 && !pc_same_slot)) && pc_res2;
+      pc_take2[c] = pc_h2 && pc_take1[c] && (pc_m1[c] || pc_open1[c]) &&
+          (pc_m2_old[c] || pc_m2_new[c] || pc_m2_other[c] || pc_open2[c]);
+
+      // Find the end of the slots taken, whether the row is used up and whether the last
+      // message taken ends in it
+      if (!pc_take1[c]) pc_e[c] = c[5:0];
+      else if (!pc_h2) pc_e[c] = {2'd0, pr_end};
+      else if (!pc_take2[c]) pc_e[c] = pc_p2;
+      else if (pc_p3 < {2'd0, pr_end}) pc_e[c] = pc_p3;
+      else pc_e[c] = {2'd0, pr_end};
+      pc_pop[c]  = pc_take1[c] && (!pc_h2 || (pc_take2[c] && (pc_p3 >= {2'd0, pr_end})));
+      pc_done[c] = !pc_take1[c] || ((pc_take2[c] ? hd_next[pc_i2] : hd_next[c]) == pc_e[c][4:0]);
+    end
   end
+
+  wire pa_m1 = pa_h1 && pc_m1[pa_i1];
+  wire pa_open1 = pa_h1 && pc_open1[pa_i1];
+  wire pa_close1 = pa_h1 && pc_close1[pa_i1];
+  wire pa_take1 = pa_h1 && pc_take1[pa_i1];
+  wire [1:0] pa_s1 = hd_slot[pa_i1];
+  wire [1:0] pa_s2 = hd_slot[pa_i2];
+  wire pa_m2_old = pa_h1 && pc_m2_old[pa_i1];
+  wire pa_m2_new = pa_h1 && pc_m2_new[pa_i1];
+  wire pa_m2_other = pa_h1 && pc_m2_other[pa_i1];
+  wire pa_open2 = pa_h1 && pc_open2[pa_i1];
+  wire pa_close2 = pa_h1 && pc_close2[pa_i1];
+  wire pa_take2 = pa_h1 && pc_take2[pa_i1];
+
+  // Take the whole window when no header starts in it
+  wire [5:0] pa_e = pa_h1 ? pc_e[pa_i1] : {2'd0, pr_end};
   wire [3:0] pa_used = pr_run ? pa_e[3:0] - {1'b0, pr_fst} : 4'd0;
+  wire pa_pop = pr_run && (!pa_h1 || pc_pop[pa_i1]);
+  wire pa_done = !pr_run ? (pr_rem_q == 5'd0) :
+      !pa_h1 ? (pr_rem_q == {1'b0, pa_avail}) : pc_done[pa_i1];
 
   // Carry the open message forward
   reg [4:0] pa_rem;
@@ -492,12 +549,11 @@ module tbl_axi_in_req #(
   // Leave a VC with the pop of its last row, or at the end of its turn, from a cycle that
   // parses, so the next VC parses without a gap. The open burst keeps its class and is closed
   // by the next header that cannot join it.
-  wire pr_early = pr_run && (pa_rem == 5'd0) && pr_other &&
-      ((pr_pop && vc_last[pr_vc_q]) || pr_turn_over);
+  wire pr_early = pr_run && pa_done && pr_other && ((pr_pop && vc_last[pr_vc_q]) || pr_turn_over);
   wire pr_move = !lc_flush && (pr_switch || pr_early);
   assign pr_vc_next = pr_move ? pr_other_pick : pr_vc_q;
   assign pr_other_vc = pr_other_pick;
-  assign pr_pop = pr_run && (pa_e[3:0] == pr_end);
+  assign pr_pop = pa_pop;
   assign pr_adv = pr_run && !pr_pop && (pa_used != 4'd0);
   assign pr_fst_new = pa_e[2:0];
 
