@@ -340,22 +340,24 @@ module tbl_axi_in_fetch #(
     else hd_valid_q <= cd_valid;
   end
 
+  // Select each candidate from flops or the response ahead, so the late move and pop only
+  // choose between two rows and enable the load
+  wire [1023:0] cd_other_row = by_other ? rb_rsp_row : rq_row_q[1024*cd_other+:1024];
+  wire [8*DEC_W-1:0] cd_other_dec = by_other ? ld_dec : rq_dec_q[cd_other];
+  wire [2:0] cd_other_fst = by_other ? rb_rsp_first : rq_fst_q[cd_other];
+  wire [3:0] cd_other_end = by_other ? ld_end : rq_end_q[cd_other];
+  wire [1023:0] cd_near_row = by_near ? rb_rsp_row : rq_row_q[1024*cd_near+:1024];
+  wire [8*DEC_W-1:0] cd_near_dec = by_near ? ld_dec : rq_dec_q[cd_near];
+  wire [2:0] cd_near_fst = by_near ? rb_rsp_first : rq_fst_q[cd_near];
+  wire [3:0] cd_near_end = by_near ? ld_end : rq_end_q[cd_near];
+  wire cd_load = cd_move || cd_pop || !hd_valid_q;
+
   always @(posedge clk) begin
-    if (cd_move ? by_other : ((cd_pop || !hd_valid_q) && by_near)) begin
-      hd_row_q <= rb_rsp_row;
-      hd_dec_q <= ld_dec;
-      hd_fst_q <= rb_rsp_first;
-      hd_end_q <= ld_end;
-    end else if (cd_move) begin
-      hd_row_q <= rq_row_q[1024*cd_other+:1024];
-      hd_dec_q <= rq_dec_q[cd_other];
-      hd_fst_q <= rq_fst_q[cd_other];
-      hd_end_q <= rq_end_q[cd_other];
-    end else if (cd_pop || !hd_valid_q) begin
-      hd_row_q <= rq_row_q[1024*cd_near+:1024];
-      hd_dec_q <= rq_dec_q[cd_near];
-      hd_fst_q <= rq_fst_q[cd_near];
-      hd_end_q <= rq_end_q[cd_near];
+    if (cd_load) begin
+      hd_row_q <= cd_move ? cd_other_row : cd_near_row;
+      hd_dec_q <= cd_move ? cd_other_dec : cd_near_dec;
+      hd_fst_q <= cd_move ? cd_other_fst : cd_near_fst;
+      hd_end_q <= cd_move ? cd_other_end : cd_near_end;
     end else if (pr_adv) begin
       hd_fst_q <= pr_fst_new;
     end
