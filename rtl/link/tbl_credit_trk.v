@@ -201,12 +201,26 @@ module tbl_credit_trk (
   // Form the reserved view from the registered outstanding count and this cycle's
   // debits. Returns reach it one cycle after the outstanding count, which keeps the
   // sync compare off this path and errs on the safe side like the shared count.
-  reg [CW-1:0] tk_res_debited[0:TBL_NUM_VC-1];
+  // The room left is worked out from registers while the debits are decoded, so each
+  // late debit count passes one subtraction only.
+  reg [CW-1:0] tk_res_room[0:TBL_NUM_VC-1];
+  reg [CW-1:0] tk_res_take[0:TBL_NUM_VC-1][0:1];
+  reg [CW-1:0] tk_res_avail_n[0:TBL_NUM_VC-1];
   always @(*) begin
     for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
-      tk_res_debited[i] = tk_outstanding_q[2*i] + {{(CW - 6) {1'b0}}, tk_debit[2*i]};
+      tk_res_room[i] = tk_res_size_q[i] - tk_outstanding_q[2*i];
+      for (k = 0; k < 2; k = k + 1) begin
+        tk_res_take[i][k] = (pk_debit_valid[k] && !pk_debit_pool[k] &&
+            (pk_debit_vc[3*k+:3] == i[2:0])) ? {{(CW - 5) {1'b0}}, pk_debit_cnt[5*k+:5]} :
+            {CW{1'b0}};
+      end
+      tk_res_avail_n[i] = tk_res_room[i] - tk_res_take[i][0] - tk_res_take[i][1];
     end
   end
+
+  // Work out the shared room the same way
+  wire [CW-1:0] tk_sh_room = tk_sh_size_q - tk_sh_total_q[CW-1:0] + tk_sh_ret_sum_s3[CW-1:0];
+  wire [CW-1:0] tk_sh_avail_n = tk_sh_room - tk_sh_debit[CW-1:0];
 
   // Register outputs
   always @(posedge clk or negedge rst_n) begin
@@ -224,9 +238,9 @@ module tbl_credit_trk (
       tk_ev_sync_q  <= 1'b0;
     end else begin
       for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
-        tk_res_avail_q[i] <= tk_res_size_q[i] - tk_res_debited[i];
+        tk_res_avail_q[i] <= tk_res_avail_n[i];
       end
-      tk_sh_avail_q <= tk_sh_size_q - tk_sh_total_next[CW-1:0];
+      tk_sh_avail_q <= tk_sh_avail_n;
       tk_ev_sync_q  <= |tk_reject;
     end
   end
