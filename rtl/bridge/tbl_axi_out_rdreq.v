@@ -82,7 +82,7 @@ module tbl_axi_out_rdreq (
   wire at_wrap = is_wrap && (to_wrap <= to_block);
   wire [8:0] to_end = at_wrap ? to_wrap : to_block;
   wire at_burst = (ar_rem_q <= to_end);
-  wire [8:0] piece_beats = at_burst ? ar_rem_q : to_end;
+  wire [7:0] piece_beats = at_burst ? ar_rem_q[7:0] : to_end[7:0];
 
   // A piece that does not end the burst ends a block or the wrap window, so the next address
   // needs no adder. The last slot of the burst is worked out when the burst is taken.
@@ -142,14 +142,15 @@ module tbl_axi_out_rdreq (
     end else if (piece_go) begin
       ar_first_q <= 1'b0;
       ar_cur_q   <= next_cur;
-      ar_rem_q   <= ar_rem_q - piece_beats;
+      // Subtract the bound alone, because the count is not used after the final piece
+      ar_rem_q   <= ar_rem_q - to_end;
       if (piece_final) ar_busy_q <= 1'b0;
     end
   end
 
   // Queue pieces for the emitter
   wire [47:0] piece_addr = {ar_hi_q, ar_cur_q[11:8], piece_first_slot, 4'd0};
-  wire [7:0] piece_beats_m1 = is_fixed ? ar_rem_q[7:0] - 8'd1 : piece_beats[7:0] - 8'd1;
+  wire [7:0] piece_beats_m1 = is_fixed ? ar_rem_q[7:0] - 8'd1 : piece_beats - 8'd1;
   wire [PC_W-1:0] piece_word = {
     is_fixed,
     ar_id_q,
