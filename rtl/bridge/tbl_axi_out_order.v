@@ -38,6 +38,7 @@ module tbl_axi_out_order #(
   reg [TAG_W-1:0] ord_ready_q[0:NUM_ID-1];
   reg [5:0] ord_ready_wr_q;
   reg [5:0] ord_ready_rd_q;
+  reg [5:0] ord_ready_rd_inc_q;
   reg [6:0] ord_ready_count_q;
 
   // Retire the head of an ID and release the next piece once it is answered. The piece
@@ -156,13 +157,16 @@ module tbl_axi_out_order #(
     ord_release_tag_s1 <= ord_release_tag;
   end
 
-  // Number the registered releases one-hot, each release shifting the number of those after
-  // it, so the numbers need no adder
-  reg [15:0] ord_release_at[0:NUM_SRC];
+  // Number the registered releases by counting the releases before each one. Each number is
+  // a sum of single bits, which synthesis builds as a tree rather than a chain of shifts.
+  reg [3:0] ord_release_num[0:NUM_SRC];
+  integer m;
   always @(*) begin
-    ord_release_at[0] = 16'd1;
-    for (l = 0; l < NUM_SRC; l = l + 1)
-    ord_release_at[l+1] = ord_release_s1[l] ? {ord_release_at[l][14:0], 1'b0} : ord_release_at[l];
+    for (l = 0; l <= NUM_SRC; l = l + 1) begin
+      ord_release_num[l] = 4'd0;
+      for (m = 0; m < l; m = m + 1)
+      ord_release_num[l] = ord_release_num[l] + {3'd0, ord_release_s1[m]};
+    end
   end
 
   // Ready queue. Each entry's distance from the write pointer is taken from registers, so
@@ -177,13 +181,13 @@ module tbl_axi_out_order #(
     for (e = 0; e < NUM_ID; e = e + 1) begin
       for (l = 0; l < NUM_SRC; l = l + 1) begin
         if (ord_release_s1[l] && (ord_ready_off[e][5:4] == 2'd0) &&
-            ord_release_at[l][ord_ready_off[e][3:0]])
+            (ord_release_num[l] == ord_ready_off[e][3:0]))
           ord_ready_q[e] <= ord_release_tag_s1[TAG_W*l+:TAG_W];
       end
     end
   end
 
-  // Move the pointers by the one-hot total, choosing among steps added ahead
+  // Move the pointers by the total, choosing among steps added ahead
   assign ord_ready_pop = rdy_pop && (ord_ready_count_q != 7'd0);
   reg [5:0] ord_ready_wr_n;
   reg [6:0] ord_ready_count_n;
@@ -193,7 +197,7 @@ module tbl_axi_out_order #(
     ord_ready_count_n = 7'd0;
     for (l = 0; l <= NUM_SRC; l = l + 1) begin
       ord_ready_count_step = ord_ready_count_q + l[6:0] - {6'd0, ord_ready_pop};
-      if (ord_release_at[NUM_SRC][l]) begin
+      if (ord_release_num[NUM_SRC] == l[3:0]) begin
         ord_ready_wr_n = ord_ready_wr_n | (ord_ready_wr_q + l[5:0]);
         ord_ready_count_n = ord_ready_count_n | ord_ready_count_step;
       end
@@ -204,15 +208,40 @@ module tbl_axi_out_order #(
     if (!rst_n) begin
       ord_ready_wr_q <= 6'd0;
       ord_ready_rd_q <= 6'd0;
+      ord_ready_rd_inc_q <= 6'd1;
       ord_ready_count_q <= 7'd0;
     end else begin
       ord_ready_wr_q <= ord_ready_wr_n;
-      ord_ready_rd_q <= ord_ready_rd_q + {5'd0, ord_ready_pop};
+      if (ord_ready_pop) begin
+        ord_ready_rd_q <= ord_ready_rd_inc_q;
+        ord_ready_rd_inc_q <= ord_ready_rd_inc_q + 6'd1;
+      end
       ord_ready_count_q <= ord_ready_count_n;
     end
   end
 
+  // Keep the queue head in a register, so a tracker looks up its tag state from flops. The
+  // entries it may become are selected from flops ahead, and the late pop only chooses
+  // between them. An entry written in this cycle can only become the head when the queue
+  // holds no entry before it, and it then takes the first release.
+  reg [TAG_W-1:0] ord_head_q;
+  reg [TAG_W-1:0] ord_first_tag;
+  always @(*) begin
+    ord_first_tag = ord_release_tag_s1[0+:TAG_W];
+    for (l = NUM_SRC - 1; l >= 0; l = l - 1) begin
+      if (ord_release_s1[l]) ord_first_tag = ord_release_tag_s1[TAG_W*l+:TAG_W];
+    end
+  end
+  wire [TAG_W-1:0] ord_head_keep = (ord_ready_count_q == 7'd0) ? ord_first_tag :
+      ord_ready_q[ord_ready_rd_q];
+  wire [TAG_W-1:0] ord_head_step = (ord_ready_count_q == 7'd1) ? ord_first_tag :
+      ord_ready_q[ord_ready_rd_inc_q];
+
+  always @(posedge clk) begin
+    ord_head_q <= ord_ready_pop ? ord_head_step : ord_head_keep;
+  end
+
   assign rdy_valid = (ord_ready_count_q != 7'd0);
-  assign rdy_tag   = ord_ready_q[ord_ready_rd_q];
+  assign rdy_tag   = ord_head_q;
 
 endmodule
