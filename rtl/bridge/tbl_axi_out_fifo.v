@@ -18,8 +18,6 @@ module tbl_axi_out_fifo #(
     output wire [AW:0] count
 );
 
-  // Kept as one vector so that synthesis builds flops, not a memory
-  reg [DEPTH*WIDTH-1:0] mem_q;
   reg [AW:0] count_q;
 
   assign empty = (count_q == {(AW + 1) {1'b0}});
@@ -28,20 +26,58 @@ module tbl_axi_out_fifo #(
 
   integer e;
   generate
-    if (SHIFT != 0) begin : g_shift
-      // Move every entry up on a pop, so the head is always the first entry and is read
-      // straight from its flops
-      wire [AW:0] fill = count_q - {{AW{1'b0}}, pop};
+    if (SHIFT != 0) begin : g_head
+      // Keep the head in its own register, read straight from its flops, and the entries
+      // behind it in a ring. Only the head changes on a pop, so the late pop chooses the
+      // next value of one entry alone. A row pushed while the only entry is popped goes to
+      // the head, and also to the ring, where it is skipped.
+      localparam integer RING = DEPTH - 1;
+      localparam [AW-1:0] RING_LAST = RING[AW-1:0] - 1'b1;
+      // Kept as one vector so that synthesis builds flops, not a memory
+      reg [RING*WIDTH-1:0] mem_q;
+      reg [WIDTH-1:0] head_q;
+      reg [AW-1:0] ring_wr_q;
+      reg [AW-1:0] ring_rd_q;
+      wire head_valid = (count_q != {(AW + 1) {1'b0}});
+      wire ring_valid = (count_q > {{AW{1'b0}}, 1'b1});
+      wire ring_push = push && head_valid;
+      wire ring_pop = pop && (ring_valid || push);
 
-      always @(posedge clk) begin
-        for (e = 0; e < DEPTH; e = e + 1) begin
-          if (push && (fill == e[AW:0])) mem_q[e*WIDTH+:WIDTH] <= push_data;
-          else if (pop && (e < DEPTH - 1)) mem_q[e*WIDTH+:WIDTH] <= mem_q[(e+1)*WIDTH+:WIDTH];
+      reg [WIDTH-1:0] ring_head;
+      always @(*) begin
+        ring_head = {WIDTH{1'b0}};
+        for (e = 0; e < RING; e = e + 1) begin
+          if (ring_rd_q == e[AW-1:0]) ring_head = mem_q[e*WIDTH+:WIDTH];
         end
       end
 
-      assign head = mem_q[WIDTH-1:0];
+      wire [WIDTH-1:0] head_popped = ring_valid ? ring_head : push_data;
+      wire [WIDTH-1:0] head_kept = (!head_valid && push) ? push_data : head_q;
+
+      always @(posedge clk) begin
+        head_q <= pop ? head_popped : head_kept;
+        for (e = 0; e < RING; e = e + 1) begin
+          if (ring_push && (ring_wr_q == e[AW-1:0])) mem_q[e*WIDTH+:WIDTH] <= push_data;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_wr_q <= {AW{1'b0}};
+          ring_rd_q <= {AW{1'b0}};
+        end else if (clear) begin
+          ring_wr_q <= {AW{1'b0}};
+          ring_rd_q <= {AW{1'b0}};
+        end else begin
+          if (ring_push) ring_wr_q <= (ring_wr_q == RING_LAST) ? {AW{1'b0}} : ring_wr_q + 1'b1;
+          if (ring_pop) ring_rd_q <= (ring_rd_q == RING_LAST) ? {AW{1'b0}} : ring_rd_q + 1'b1;
+        end
+      end
+
+      assign head = head_q;
     end else begin : g_ring
+      // Kept as one vector so that synthesis builds flops, not a memory
+      reg [DEPTH*WIDTH-1:0] mem_q;
       reg [AW-1:0] wr_ptr_q;
       reg [AW-1:0] rd_ptr_q;
 
