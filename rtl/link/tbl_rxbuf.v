@@ -50,6 +50,23 @@ module tbl_rxbuf #(
   integer b;
   integer i;
 
+  // Give the first bank in a mask, taking the banks marked in from first
+  function automatic [1:0] rb_first_bank(input [3:0] mask, input [3:0] from);
+    reg [3:0] late;
+    integer n;
+    begin
+      late = mask & from;
+      rb_first_bank = 2'd0;
+      for (n = 3; n >= 0; n = n - 1) begin
+        if (late != 4'd0) begin
+          if (late[n]) rb_first_bank = n[1:0];
+        end else if (mask[n]) begin
+          rb_first_bank = n[1:0];
+        end
+      end
+    end
+  endfunction
+
   // Message framing travels inside the slots and is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire rb_unused_framing = ^{up_slot_som, up_slot_eom};
@@ -188,25 +205,20 @@ module tbl_rxbuf #(
   // moves its 8 slots from S to 8Q, so it is kept in one register.
   reg [6:0] rb_unwritten_q;
   reg [3:0] rb_beat_slots;
-  reg [1:0] rb_wr_ptr_q;
   reg [1:0] rb_force_bank;
   reg rb_force_found;
-  reg [1:0] rb_force_cand;
+
+  // Mark the banks from the one after the bank written last onwards, so a first free bank
+  // in that order is a priority pick over two ranges rather than a rotation
+  reg [NB-1:0] rb_wr_from_q;
 
   always @* begin
     rb_beat_slots = 4'd0;
     for (i = 0; i < TBL_BEAT_SLOTS; i = i + 1)
     rb_beat_slots = rb_beat_slots + {3'd0, up_valid && up_slot_valid[i]};
-    rb_force_bank  = 2'd0;
-    rb_force_found = 1'b0;
-    for (b = 0; b < NB; b = b + 1) begin
-      rb_force_cand = rb_wr_ptr_q + b[1:0];
-      if (!rb_force_found && rb_has_free[rb_force_cand]) begin
-        rb_force_bank  = rb_force_cand;
-        rb_force_found = 1'b1;
-      end
-    end
-    rb_must_write = rb_wq_valid && rb_force_found && (rb_unwritten_q >= 7'd64);
+    rb_force_bank  = rb_first_bank(rb_has_free, rb_wr_from_q);
+    rb_force_found = |rb_has_free;
+    rb_must_write  = rb_wq_valid && rb_force_found && (rb_unwritten_q >= 7'd64);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -259,7 +271,6 @@ module tbl_rxbuf #(
   // wanted banks, and the wanted banks only select one of them.
   reg [1:0] rb_wr_bank;
   reg rb_wr_found;
-  reg [1:0] rb_wr_cand;
   reg [1:0] rb_pick_bank[0:(1<<NB)-1];
   reg [(1<<NB)-1:0] rb_pick_found;
   reg [NB-1:0] rb_pick_wanted;
@@ -270,18 +281,11 @@ module tbl_rxbuf #(
   always @* begin
     for (i = 0; i < (1 << NB); i = i + 1) begin
       rb_pick_wanted   = i[NB-1:0];
-      rb_pick_bank[i]  = rb_force_bank;
-      rb_pick_found[i] = rb_must_write;
-      for (b = 0; b < NB; b = b + 1) begin
-        rb_wr_cand = rb_wr_ptr_q + b[1:0];
-        if (!rb_pick_found[i] && rb_has_free[rb_wr_cand] && !rb_pick_wanted[rb_wr_cand]) begin
-          rb_pick_bank[i]  = rb_wr_cand;
-          rb_pick_found[i] = 1'b1;
-        end
-      end
+      rb_pick_bank[i]  = rb_first_bank(rb_has_free & ~rb_pick_wanted, rb_wr_from_q);
+      rb_pick_found[i] = |(rb_has_free & ~rb_pick_wanted);
     end
-    rb_wr_bank = rb_pick_bank[rb_bank_wanted];
-    rb_wr_found = rb_pick_found[rb_bank_wanted];
+    rb_wr_bank = rb_must_write ? rb_force_bank : rb_pick_bank[rb_bank_wanted];
+    rb_wr_found = rb_must_write || rb_pick_found[rb_bank_wanted];
     rb_wr_bank_oh = {NB{1'b0}};
     if (rb_wq_valid && rb_wr_found) rb_wr_bank_oh[rb_wr_bank] = 1'b1;
   end
@@ -290,10 +294,13 @@ module tbl_rxbuf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_wr_ptr_q <= 2'd0;
+      rb_wr_from_q <= {NB{1'b1}};
       for (b = 0; b < NB; b = b + 1) rb_rr_q[b] <= {GW{1'b0}};
     end else begin
-      if (rb_wr_en) rb_wr_ptr_q <= rb_wr_bank + 2'd1;
+      if (rb_wr_en) begin
+        for (b = 0; b < NB; b = b + 1)
+        rb_wr_from_q[b] <= (rb_wr_bank == 2'd3) || (b[1:0] > rb_wr_bank);
+      end
       for (b = 0; b < NB; b = b + 1) begin
         if (rb_rd_en_r[b]) rb_rr_q[b] <= rb_rd_grp[b];
       end
@@ -369,7 +376,8 @@ module tbl_rxbuf #(
     rb_pick_id[i] = {rb_pick_bank[i], rb_alloc_row[BANK_AW*rb_pick_bank[i]+:BANK_AW]};
   end
 
-  wire [AW-1:0] rb_wr_id = rb_pick_id[rb_bank_wanted];
+  wire [AW-1:0] rb_force_id = {rb_force_bank, rb_alloc_row[BANK_AW*rb_force_bank+:BANK_AW]};
+  wire [AW-1:0] rb_wr_id = rb_must_write ? rb_force_id : rb_pick_id[rb_bank_wanted];
 
   // Link the written row behind the last row of its VC. Each bank keeps the
   // successors of its own rows. The link is registered and written a cycle
@@ -590,100 +598,42 @@ module tbl_rxbuf #(
     end
   end
 
-  // Register the accepted request
-  reg [NCONS-1:0] rb_s1_valid_q;
-  reg [NCONS-1:0] rb_s1_tail_q;
-  reg [2:0] rb_s1_vc_q[0:NCONS-1];
-  reg [2:0] rb_s1_first_q[0:NCONS-1];
-  reg [3:0] rb_s1_count_q[0:NCONS-1];
-  reg [1:0] rb_s1_bank_q[0:NCONS-1];
-  reg [NCONS*RW-1:0] rb_s1_row_q;
-  wire [NCONS-1:0] rb_accept = cn_req_valid & cn_req_ready;
+  // Answer the accepted requests two cycles later
+  reg [ NCONS*3-1:0] rb_req_first;
+  reg [ NCONS*3-1:0] rb_req_tail_cnt;
+  reg [NCONS*RW-1:0] rb_req_tail_row;
+  reg [ NCONS*3-1:0] rb_req_vc_flat;
+  reg [ NCONS*2-1:0] rb_req_bank_flat;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_s1_valid_q <= {NCONS{1'b0}};
-      rb_s1_tail_q  <= {NCONS{1'b0}};
-      for (g = 0; g < NCONS; g = g + 1) begin
-        rb_s1_vc_q[g] <= 3'd0;
-        rb_s1_first_q[g] <= 3'd0;
-        rb_s1_count_q[g] <= 4'd0;
-        rb_s1_bank_q[g] <= 2'd0;
-      end
-    end else begin
-      rb_s1_valid_q <= rb_accept;
-      rb_s1_tail_q  <= rb_want_tail;
-      for (g = 0; g < NCONS; g = g + 1) begin
-        if (rb_accept[g]) begin
-          rb_s1_vc_q[g] <= rb_req_vc[g];
-          rb_s1_first_q[g] <= rb_rd_off_q[rb_req_vc[g]];
-          rb_s1_bank_q[g] <= rb_req_bank[g];
-          if (rb_want_tail[g])
-            rb_s1_count_q[g] <= {1'b0, rb_tail_cnt[3*rb_req_vc[g]+:3]} -
-                {1'b0, rb_rd_off_q[rb_req_vc[g]]};
-          else rb_s1_count_q[g] <= 4'd8 - {1'b0, rb_rd_off_q[rb_req_vc[g]]};
-        end
-      end
-    end
-  end
-
-  // Capture tail data now, because the row may move on next cycle
-  always @(posedge clk) begin
+  always @* begin
     for (g = 0; g < NCONS; g = g + 1) begin
-      if (rb_want_tail[g]) rb_s1_row_q[RW*g+:RW] <= rb_tail_row[RW*rb_req_vc[g]+:RW];
+      rb_req_vc_flat[3*g+:3] = rb_req_vc[g];
+      rb_req_bank_flat[2*g+:2] = rb_req_bank[g];
+      rb_req_first[3*g+:3] = rb_rd_off_q[rb_req_vc[g]];
+      rb_req_tail_cnt[3*g+:3] = rb_tail_cnt[3*rb_req_vc[g]+:3];
+      rb_req_tail_row[RW*g+:RW] = rb_tail_row[RW*rb_req_vc[g]+:RW];
     end
   end
 
-  // Return the row two cycles after the request
-  reg [NCONS-1:0] rb_s2_valid_q;
-  reg [NCONS-1:0] rb_s2_tail_q;
-  reg [1:0] rb_s2_bank_q[0:NCONS-1];
-  reg [2:0] rb_s2_vc_q[0:NCONS-1];
-  reg [2:0] rb_s2_first_q[0:NCONS-1];
-  reg [3:0] rb_s2_count_q[0:NCONS-1];
-  reg [NCONS*RW-1:0] rb_s2_row_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_s2_valid_q <= {NCONS{1'b0}};
-      rb_s2_tail_q  <= {NCONS{1'b0}};
-      for (g = 0; g < NCONS; g = g + 1) begin
-        rb_s2_bank_q[g] <= 2'd0;
-        rb_s2_vc_q[g] <= 3'd0;
-        rb_s2_first_q[g] <= 3'd0;
-        rb_s2_count_q[g] <= 4'd0;
-      end
-    end else begin
-      rb_s2_valid_q <= rb_s1_valid_q;
-      for (g = 0; g < NCONS; g = g + 1) begin
-        if (rb_s1_valid_q[g]) begin
-          rb_s2_tail_q[g] <= rb_s1_tail_q[g];
-          rb_s2_bank_q[g] <= rb_s1_bank_q[g];
-          rb_s2_vc_q[g] <= rb_s1_vc_q[g];
-          rb_s2_first_q[g] <= rb_s1_first_q[g];
-          rb_s2_count_q[g] <= rb_s1_count_q[g];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (g = 0; g < NCONS; g = g + 1) begin
-      if (rb_s1_valid_q[g] && rb_s1_tail_q[g]) rb_s2_row_q[RW*g+:RW] <= rb_s1_row_q[RW*g+:RW];
-    end
-  end
-
-  genvar gg;
-  generate
-    for (gg = 0; gg < NCONS; gg = gg + 1) begin : g_rsp
-      assign rb_rsp_valid[gg] = rb_s2_valid_q[gg];
-      assign rb_rsp_vc[3*gg+:3] = rb_s2_vc_q[gg];
-      assign rb_rsp_first[3*gg+:3] = rb_s2_first_q[gg];
-      assign rb_rsp_count[4*gg+:4] = rb_s2_count_q[gg];
-      assign rb_rsp_row[RW*gg+:RW] = rb_s2_tail_q[gg] ? rb_s2_row_q[RW*gg+:RW] :
-          rb_bank_rdata[RW*rb_s2_bank_q[gg]+:RW];
-    end
-  endgenerate
+  tbl_rxbuf_rsp #(
+      .NCONS(NCONS)
+  ) u_rsp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rs_accept   (cn_req_valid & cn_req_ready),
+      .rs_tail     (rb_want_tail),
+      .rs_vc       (rb_req_vc_flat),
+      .rs_bank     (rb_req_bank_flat),
+      .rs_first    (rb_req_first),
+      .rs_tail_cnt (rb_req_tail_cnt),
+      .rs_tail_row (rb_req_tail_row),
+      .rs_bank_row (rb_bank_rdata),
+      .rb_rsp_valid(rb_rsp_valid),
+      .rb_rsp_vc   (rb_rsp_vc),
+      .rb_rsp_row  (rb_rsp_row),
+      .rb_rsp_first(rb_rsp_first),
+      .rb_rsp_count(rb_rsp_count)
+  );
 
   assign rb_vc_avail = rb_avail_q;
 
