@@ -50,12 +50,10 @@ module tbl_rxbuf #(
   integer b;
   integer i;
 
-  // Give the first bank in a mask, taking the banks marked in from first
-  function automatic [1:0] rb_first_bank(input [3:0] mask, input [3:0] from);
-    reg [3:0] late;
+  // Give the first bank of the late range, or else of the whole mask
+  function automatic [1:0] rb_first_bank(input [3:0] mask, input [3:0] late);
     integer n;
     begin
-      late = mask & from;
       rb_first_bank = 2'd0;
       for (n = 3; n >= 0; n = n - 1) begin
         if (late != 4'd0) begin
@@ -211,12 +209,13 @@ module tbl_rxbuf #(
   // Mark the banks from the one after the bank written last onwards, so a first free bank
   // in that order is a priority pick over two ranges rather than a rotation
   reg [NB-1:0] rb_wr_from_q;
+  wire [NB-1:0] rb_free_late = rb_has_free & rb_wr_from_q;
 
   always @* begin
     rb_beat_slots = 4'd0;
     for (i = 0; i < TBL_BEAT_SLOTS; i = i + 1)
     rb_beat_slots = rb_beat_slots + {3'd0, up_valid && up_slot_valid[i]};
-    rb_force_bank  = rb_first_bank(rb_has_free, rb_wr_from_q);
+    rb_force_bank  = rb_first_bank(rb_has_free, rb_free_late);
     rb_force_found = |rb_has_free;
     rb_must_write  = rb_wq_valid && rb_force_found && (rb_unwritten_q >= 7'd64);
   end
@@ -280,8 +279,9 @@ module tbl_rxbuf #(
 
   always @* begin
     for (i = 0; i < (1 << NB); i = i + 1) begin
-      rb_pick_wanted   = i[NB-1:0];
-      rb_pick_bank[i]  = rb_first_bank(rb_has_free & ~rb_pick_wanted, rb_wr_from_q);
+      rb_pick_wanted = i[NB-1:0];
+      rb_pick_bank[i] =
+          rb_first_bank(rb_has_free & ~rb_pick_wanted, rb_free_late & ~rb_pick_wanted);
       rb_pick_found[i] = |(rb_has_free & ~rb_pick_wanted);
     end
     rb_wr_bank = rb_must_write ? rb_force_bank : rb_pick_bank[rb_bank_wanted];
