@@ -21,7 +21,8 @@ Module                     Contents
 ``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
 ``tbl_rx_unpack``          slot VCs and message boundaries across flits
 ``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_gather``,
-                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_free``, ``tbl_rxbuf_occ``)
+                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_free``, ``tbl_rxbuf_rsp``,
+                           ``tbl_rxbuf_occ``)
 ``tbl_credit_ret``         freed and reported counts, batching, credit and sync flits
 ``tbl_credit_trk``         consumed and returned counts at the sender
 ``tbl_link_ctrl``          initialization, quiet period, epochs, peer reset
@@ -331,8 +332,9 @@ The scan stage picks the response VC it asks the receive buffer for a cycle
 ahead, round robin after the VC last taken, so the request leaves from flops.
 When the VC picked has no row left, it asks for the lowest available VC
 instead. A request is not withdrawn in a flush cycle, and its answer is
-dropped with the other answers to requests made before the flush. The five-row queue moves its rows up on every pop, so the parse stage
-reads the head row from fixed flops.
+dropped with the other answers to requests made before the flush. The five-row queue
+keeps its head row in a register of its own and the four rows behind it in a ring, so
+the parse stage reads the head row from fixed flops and a pop changes only the head.
 
 Response order
 ~~~~~~~~~~~~~~
@@ -353,7 +355,9 @@ of four ways:
 
 The releases of a cycle are registered, and in the next cycle up to 11 of them
 are written to consecutive queue entries, so a piece reaches the queue head one
-cycle after its release. A tracker always retires the piece it took last from
+cycle after its release. Each release finds its entry by the count of releases
+before it. The queue head is kept in a register, loaded with the entry after it
+on a pop, so a tracker reads the head's tag state from flops. A tracker always retires the piece it took last from
 the queue, so the piece after it is looked up when it is taken and kept in a
 register. Because nothing is searched, a class whose answers
 stall holds back only the IDs whose next piece it carries, and no request
@@ -411,11 +415,15 @@ keeps up to four rows per VC in flops, together with a decode of every slot as
 a header, which is made as the row lands. The parser's head row is held in its
 own register. The rows it may change to (the next row of the same VC, or the
 head row of the next VC with rows) are selected from flops while the parser
-runs, so the parse result only steers a three-way choice. A row that lands in
-the cycle it is needed is taken from the buffer's response directly.
+runs, so the parse result only chooses between two rows and enables the load.
+A row that lands in the cycle it is needed is taken from the buffer's response
+directly, and that choice is also made ahead of the parse result.
 
 ``tbl_axi_in_req`` parses up to two headers per cycle from one VC and merges
-them into the open bursts of ``tbl_axi_in_open`` (see below). It stays on a VC for 16 cycles while other
+them into the open bursts of ``tbl_axi_in_open`` (see below). The join, open
+and close decisions are made for each of the eight slots where the first
+header may start, from flops, and the position of the first header, added from
+the open message's remaining count, selects one of them. It stays on a VC for 16 cycles while other
 VCs have rows, and leaves it at a message boundary from a cycle in which it
 parses, so a turn costs no cycle. ``tbl_axi_in_img`` takes the parser's slot
 positions one cycle later and writes the data and strobe slots into the
