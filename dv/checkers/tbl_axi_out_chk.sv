@@ -329,8 +329,8 @@ bind tbl_axi_out_order tbl_axi_out_order_chk #(
     .ready_count   (ord_ready_count_q),
     .release_now   (ord_release),
     .release_staged(ord_release_s1),
-    .rt_valid      (rt_valid),
-    .rt_tag        (rt_tag),
+    .rt_valid      (retire_valid),
+    .rt_tag        (retire_tag),
     .taken         (ord_taken_q)
 );
 

@@ -6,18 +6,18 @@ module tbl_axi_out_order #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire al_valid,
-    input wire [TAG_W-1:0] al_tag,
-    input wire [5:0] al_id,
-    input wire al_done,
+    input wire alloc_valid,
+    input wire [TAG_W-1:0] alloc_tag,
+    input wire [5:0] alloc_id,
+    input wire alloc_done,
     input wire [NUM_TAG-1:0] tag_done,
     input wire [NUM_TAG-1:0] tag_hit,
     input wire [7:0] cpl_valid,
     input wire [8*TAG_W-1:0] cpl_tag,
-    input wire rt_valid,
-    input wire [TAG_W-1:0] rt_tag,
-    input wire [5:0] rt_id,
-    output wire rt_drain,
+    input wire retire_valid,
+    input wire [TAG_W-1:0] retire_tag,
+    input wire [5:0] retire_id,
+    output wire retire_drain,
     output wire rdy_valid,
     output wire [TAG_W-1:0] rdy_tag,
     input wire rdy_pop
@@ -47,7 +47,7 @@ module tbl_axi_out_order #(
   reg [TAG_W-1:0] ord_taken_q;
   reg [TAG_W-1:0] ord_taken_next_q;
   wire [TAG_W-1:0] ord_retire_next = ord_taken_next_q;
-  wire ord_retire_only = (ord_tail_q[rt_id] == rt_tag);
+  wire ord_retire_only = (ord_tail_q[retire_id] == retire_tag);
   // Compare the next piece with the completion lanes directly, rather than look it up in
   // the decoded hits, which come late
   reg ord_next_hit;
@@ -62,18 +62,18 @@ module tbl_axi_out_order #(
     end
   end
   wire ord_next_done = tag_done[ord_retire_next] || ord_next_hit;
-  wire ord_retire_push = rt_valid && !ord_retire_only && ord_next_done;
-  wire ord_retire_wait = rt_valid && !ord_retire_only && !ord_next_done;
+  wire ord_retire_push = retire_valid && !ord_retire_only && ord_next_done;
+  wire ord_retire_wait = retire_valid && !ord_retire_only && !ord_next_done;
 
   // Append a new piece, or start the list and release it if it needs no answer
-  wire ord_alloc_same = rt_valid && (rt_id == al_id);
-  wire ord_append = al_valid && ord_open_q[al_id] && !(ord_alloc_same && ord_retire_only);
-  wire ord_start = al_valid && !ord_append;
-  wire ord_start_push = ord_start && al_done;
-  wire ord_start_wait = ord_start && !al_done;
+  wire ord_alloc_same = retire_valid && (retire_id == alloc_id);
+  wire ord_append = alloc_valid && ord_open_q[alloc_id] && !(ord_alloc_same && ord_retire_only);
+  wire ord_start = alloc_valid && !ord_append;
+  wire ord_start_push = ord_start && alloc_done;
+  wire ord_start_wait = ord_start && !alloc_done;
 
   // Flag an ID whose last open piece retires with no piece of it appended
-  assign rt_drain = rt_valid && ord_retire_only && !(al_valid && ord_alloc_same);
+  assign retire_drain = retire_valid && ord_retire_only && !(alloc_valid && ord_alloc_same);
 
   // Release heads that a flush completed without an answer, one tag per cycle
   wire ord_walk_push = ord_wait_q[ord_walk_q] && tag_done[ord_walk_q] && !ord_walk_hit;
@@ -90,15 +90,15 @@ module tbl_axi_out_order #(
     ord_release[8] = ord_retire_push;
     ord_release_tag[TAG_W*8+:TAG_W] = ord_retire_next;
     ord_release[9] = ord_start_push;
-    ord_release_tag[TAG_W*9+:TAG_W] = al_tag;
+    ord_release_tag[TAG_W*9+:TAG_W] = alloc_tag;
     ord_release[10] = ord_walk_push;
     ord_release_tag[TAG_W*10+:TAG_W] = ord_walk_q;
   end
 
   // Link pieces
-  wire [TAG_W-1:0] ord_link_at = ord_tail_q[al_id];
+  wire [TAG_W-1:0] ord_link_at = ord_tail_q[alloc_id];
   always @(posedge clk) begin
-    if (ord_append) ord_next_q[TAG_W*ord_link_at+:TAG_W] <= al_tag;
+    if (ord_append) ord_next_q[TAG_W*ord_link_at+:TAG_W] <= alloc_tag;
   end
 
   // Keep the next piece of the piece taken last
@@ -106,10 +106,10 @@ module tbl_axi_out_order #(
   always @(posedge clk) begin
     if (ord_ready_pop) begin
       ord_taken_q <= rdy_tag;
-      if (ord_append && (ord_link_at == rdy_tag)) ord_taken_next_q <= al_tag;
+      if (ord_append && (ord_link_at == rdy_tag)) ord_taken_next_q <= alloc_tag;
       else ord_taken_next_q <= ord_next_q[TAG_W*rdy_tag+:TAG_W];
     end else if (ord_append && (ord_link_at == ord_taken_q)) begin
-      ord_taken_next_q <= al_tag;
+      ord_taken_next_q <= alloc_tag;
     end
   end
 
@@ -119,10 +119,10 @@ module tbl_axi_out_order #(
       ord_open_q <= {NUM_ID{1'b0}};
       for (i = 0; i < NUM_ID; i = i + 1) ord_tail_q[i] <= {TAG_W{1'b0}};
     end else begin
-      if (rt_valid && ord_retire_only) ord_open_q[rt_id] <= 1'b0;
-      if (al_valid) begin
-        ord_open_q[al_id] <= 1'b1;
-        ord_tail_q[al_id] <= al_tag;
+      if (retire_valid && ord_retire_only) ord_open_q[retire_id] <= 1'b0;
+      if (alloc_valid) begin
+        ord_open_q[alloc_id] <= 1'b1;
+        ord_tail_q[alloc_id] <= alloc_tag;
       end
     end
   end
@@ -139,7 +139,7 @@ module tbl_axi_out_order #(
       ord_wait_q <= ord_wait_q & ~tag_hit;
       if (ord_walk_push) ord_wait_q[ord_walk_q] <= 1'b0;
       if (ord_retire_wait) ord_wait_q[ord_retire_next] <= 1'b1;
-      if (ord_start_wait) ord_wait_q[al_tag] <= 1'b1;
+      if (ord_start_wait) ord_wait_q[alloc_tag] <= 1'b1;
     end
   end
 

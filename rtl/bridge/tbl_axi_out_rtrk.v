@@ -209,23 +209,23 @@ module tbl_axi_out_rtrk (
       .TAG_W  (8),
       .NUM_TAG(NUM_TAG)
   ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .al_valid (al_valid_q),
-      .al_tag   (al_tag_q),
-      .al_id    (al_id_q),
-      .al_done  (al_error_q || lc_flush),
-      .tag_done (tag_done_q),
-      .tag_hit  (cpl_hit),
-      .cpl_valid(cpl_valid),
-      .cpl_tag  (cpl_tag),
-      .rt_valid (retire),
-      .rt_tag   (cur_tag_q),
-      .rt_id    (cur_id_q),
-      .rt_drain (id_drain),
-      .rdy_valid(rdy_valid),
-      .rdy_tag  (head_tag),
-      .rdy_pop  (load)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (al_valid_q),
+      .alloc_tag   (al_tag_q),
+      .alloc_id    (al_id_q),
+      .alloc_done  (al_error_q || lc_flush),
+      .tag_done    (tag_done_q),
+      .tag_hit     (cpl_hit),
+      .cpl_valid   (cpl_valid),
+      .cpl_tag     (cpl_tag),
+      .retire_valid(retire),
+      .retire_tag  (cur_tag_q),
+      .retire_id   (cur_id_q),
+      .retire_drain(id_drain),
+      .rdy_valid   (rdy_valid),
+      .rdy_tag     (head_tag),
+      .rdy_pop     (load)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -179,23 +179,23 @@ module tbl_axi_out_wtrk (
       .TAG_W  (10),
       .NUM_TAG(NUM_TAG)
   ) u_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .al_valid (al_valid_q),
-      .al_tag   (al_tag_q),
-      .al_id    (al_id_q),
-      .al_done  (al_error_q || lc_flush),
-      .tag_done (tag_done_q),
-      .tag_hit  (cpl_hit),
-      .cpl_valid(cpl_valid),
-      .cpl_tag  (cpl_tag),
-      .rt_valid (retire),
-      .rt_tag   (rt_tag_q),
-      .rt_id    (rt_id_q),
-      .rt_drain (drain_valid),
-      .rdy_valid(rdy_valid),
-      .rdy_tag  (rdy_tag),
-      .rdy_pop  (take)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (al_valid_q),
+      .alloc_tag   (al_tag_q),
+      .alloc_id    (al_id_q),
+      .alloc_done  (al_error_q || lc_flush),
+      .tag_done    (tag_done_q),
+      .tag_hit     (cpl_hit),
+      .cpl_valid   (cpl_valid),
+      .cpl_tag     (cpl_tag),
+      .retire_valid(retire),
+      .retire_tag  (rt_tag_q),
+      .retire_id   (rt_id_q),
+      .retire_drain(drain_valid),
+      .rdy_valid   (rdy_valid),
+      .rdy_tag     (rdy_tag),
+      .rdy_pop     (take)
   );
 
   assign drain_id = rt_id_q;
