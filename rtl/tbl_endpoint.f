@@ -13,6 +13,7 @@ rtl/link/tbl_credit_ret.v
 rtl/link/tbl_credit_trk.v
 rtl/link/tbl_tx_srcq.v
 rtl/link/tbl_tx_rowram.v
+rtl/link/tbl_tx_arb_pick.v
 rtl/link/tbl_tx_arb.v
 rtl/link/tbl_tx_align.v
 rtl/link/tbl_tx_packer.v

@@ -29,7 +29,6 @@ module tbl_slot_mon #(
     input logic [NSRC-1:0] desc_next_valid,
     input logic [NSRC-1:0] desc_next2_valid,
     input logic [NSRC-1:0] arb_popped,
-    input logic [NSRC-1:0] arb_popped2,
     input logic [NSRC-1:0] arb_ok,
 
     // Receive buffer and credit loop
@@ -112,11 +111,19 @@ module tbl_slot_mon #(
     end
   end
 
+  // Follow the grants of the cycle before the last, whose pops the seen bits
+  // do not show yet
+  logic [NSRC-1:0] popped2_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) popped2_q <= '0;
+    else popped2_q <= lc_flush ? '0 : arb_popped;
+  end
+
   logic [NSRC-1:0] offered;
   always_comb begin
     for (int s = 0; s < NSRC; s++) begin
       case ({
-        arb_popped2[s], arb_popped[s]
+        popped2_q[s], arb_popped[s]
       })
         2'b00:   offered[s] = head_seen_q[s];
         2'b11:   offered[s] = next2_seen_q[s];
@@ -334,7 +341,6 @@ bind tbl_link tbl_slot_mon #(
     .desc_next_valid (u_tx_packer.desc_next_valid),
     .desc_next2_valid(u_tx_packer.desc_next2_valid),
     .arb_popped      (u_tx_packer.u_arb.popped_q),
-    .arb_popped2     (u_tx_packer.u_arb.popped2_q),
     .arb_ok          (u_tx_packer.u_arb.ok1),
     .rb_occ          (u_rxbuf.rb_occ),
     .rb_occ_shared   (u_rxbuf.rb_occ_shared),

@@ -58,30 +58,6 @@ module tbl_tx_arb #(
   localparam signed [AV_W-1:0] LEVEL_STEP2 = 2 * LEVEL_STEP;
   localparam signed [AV_W-1:0] LEVEL_STEP3 = 3 * LEVEL_STEP;
 
-  // Lowest set bit, log-depth
-  function automatic [NSRC-1:0] first_one;
-    input [NSRC-1:0] vec;
-    reg [NSRC-1:0] below;
-    integer d;
-    begin
-      below = vec;
-      for (d = 1; d < NSRC; d = d * 2) below = below | (below << d);
-      first_one = vec & ~(below << 1);
-    end
-  endfunction
-
-  // Highest set bit, log-depth
-  function automatic [NSRC-1:0] last_one;
-    input [NSRC-1:0] vec;
-    reg [NSRC-1:0] above;
-    integer d;
-    begin
-      above = vec;
-      for (d = 1; d < NSRC; d = d * 2) above = above | (above >> d);
-      last_one = vec & ~(above >> 1);
-    end
-  endfunction
-
   // Bit k of the coverage levels is set when the pool still covers the message
   // after k more grants of the largest size. The margins (credit less k such grants) are
   // formed per pool ahead of the message size, which then only meets a compare.
@@ -115,34 +91,13 @@ module tbl_tx_arb #(
     end
   endfunction
 
+  // Level at the count of grants in flight, from its thermometer bits
   function automatic level_at;
-    input [3:0] levels;
-    input [1:0] index;
+    input [2:0] levels;
+    input ge1;
+    input ge2;
     begin
-      level_at = levels[index];
-    end
-  endfunction
-
-  // Order the candidates by tier. Both levels positive come first, then a port
-  // replenish within a positive class, then a class replenish, then both. Within a
-  // replenish, sources that one quantum brings above zero go first.
-  function automatic [8*NSRC-1:0] tier_sets;
-    input [NSRC-1:0] ok;
-    input [NSRC-1:0] vc_pos;
-    input [NSRC-1:0] vc_rpos;
-    input [NSRC-1:0] port_pos;
-    input [NSRC-1:0] port_rpos;
-    begin
-      tier_sets = {
-        ok,
-        ok & port_pos,
-        ok & vc_rpos,
-        ok & vc_rpos & port_rpos,
-        ok & vc_rpos & port_pos,
-        ok & vc_pos,
-        ok & vc_pos & port_rpos,
-        ok & vc_pos & port_pos
-      };
+      level_at = levels[0] & (~ge1 | levels[1]) & (~ge2 | levels[2]);
     end
   endfunction
 
@@ -160,24 +115,11 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  // Source membership per VC
-  function automatic [NSRC-1:0] vc_members;
-    input [2:0] vc;
-    integer i;
-    begin
-      for (i = 0; i < NSRC; i = i + 1) vc_members[i] = SRC_VC[3*i+:3] == vc;
-    end
-  endfunction
-
-  wire [NSRC-1:0] in_vc[0:NVC-1];
-  genvar gm;
-  generate
-    for (gm = 0; gm < NVC; gm = gm + 1) begin : g_members
-      assign in_vc[gm] = vc_members(gm);
-    end
-  endgenerate
-
   reg [9:0] gnt_charge_q;
+
+  // Sources granted in the last cycle, whose queues pop in this one
+  reg [NSRC-1:0] pick1_q, pick2_q;
+  wire [NSRC-1:0] popped_q = pick1_q | pick2_q;
 
   // Credits in flight per pool and cap, from each grant's registered pool flags
   // so that no VC decode sits in front of the sums
@@ -217,102 +159,72 @@ module tbl_tx_arb #(
     end
   end
 
-  // Eligibility levels of the oldest three messages, one cycle ahead of the pick.
-  // The queues pop one cycle after the grant, so up to two granted messages can
-  // still sit ahead of the one a source offers.
-  reg [4*NSRC-1:0] head_res_q, head_sh_q, head_cap_q;
-  reg [4*NSRC-1:0] next_res_q, next_sh_q, next_cap_q;
-  reg [4*NSRC-1:0] next2_res_q, next2_sh_q, next2_cap_q;
+  // Offer of each source in the next cycle, formed for both outcomes of the
+  // pick now. The queues pop one cycle after the grant, so the grants of this
+  // cycle and the last are not yet seen in the descriptors.
+  reg [5*NSRC-1:0] stay_slots, move_slots;
+  reg [NSRC-1:0] stay_valid, move_valid;
+  integer ns;
+  always @(*) begin
+    for (ns = 0; ns < NSRC; ns = ns + 1) begin
+      if (popped_q[ns]) begin
+        stay_slots[5*ns+:5] = desc_next_slots[5*ns+:5];
+        stay_valid[ns]      = desc_next_valid[ns];
+        move_slots[5*ns+:5] = desc_next2_slots[5*ns+:5];
+        move_valid[ns]      = desc_next2_valid[ns];
+      end else begin
+        stay_slots[5*ns+:5] = desc_head_slots[5*ns+:5];
+        stay_valid[ns]      = desc_head_valid[ns];
+        move_slots[5*ns+:5] = desc_next_slots[5*ns+:5];
+        move_valid[ns]      = desc_next_valid[ns];
+      end
+    end
+  end
+
+  // Register the coverage levels of both offers, so the pick only selects
+  // between them by its own last grant
+  reg [4*NSRC-1:0] stay_res_q, stay_sh_q, stay_cap_q;
+  reg [4*NSRC-1:0] move_res_q, move_sh_q, move_cap_q;
   integer es;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_res_q  <= {4 * NSRC{1'b0}};
-      head_sh_q   <= {4 * NSRC{1'b0}};
-      head_cap_q  <= {4 * NSRC{1'b0}};
-      next_res_q  <= {4 * NSRC{1'b0}};
-      next_sh_q   <= {4 * NSRC{1'b0}};
-      next_cap_q  <= {4 * NSRC{1'b0}};
-      next2_res_q <= {4 * NSRC{1'b0}};
-      next2_sh_q  <= {4 * NSRC{1'b0}};
-      next2_cap_q <= {4 * NSRC{1'b0}};
+      stay_res_q <= {4 * NSRC{1'b0}};
+      stay_sh_q  <= {4 * NSRC{1'b0}};
+      stay_cap_q <= {4 * NSRC{1'b0}};
+      move_res_q <= {4 * NSRC{1'b0}};
+      move_sh_q  <= {4 * NSRC{1'b0}};
+      move_cap_q <= {4 * NSRC{1'b0}};
     end else if (lc_flush) begin
-      head_res_q  <= {4 * NSRC{1'b0}};
-      head_sh_q   <= {4 * NSRC{1'b0}};
-      head_cap_q  <= {4 * NSRC{1'b0}};
-      next_res_q  <= {4 * NSRC{1'b0}};
-      next_sh_q   <= {4 * NSRC{1'b0}};
-      next_cap_q  <= {4 * NSRC{1'b0}};
-      next2_res_q <= {4 * NSRC{1'b0}};
-      next2_sh_q  <= {4 * NSRC{1'b0}};
-      next2_cap_q <= {4 * NSRC{1'b0}};
+      stay_res_q <= {4 * NSRC{1'b0}};
+      stay_sh_q  <= {4 * NSRC{1'b0}};
+      stay_cap_q <= {4 * NSRC{1'b0}};
+      move_res_q <= {4 * NSRC{1'b0}};
+      move_sh_q  <= {4 * NSRC{1'b0}};
+      move_cap_q <= {4 * NSRC{1'b0}};
     end else begin
       for (es = 0; es < NSRC; es = es + 1) begin
-        head_res_q[4*es+:4] <= cover_levels(
-            margin_res[SRC_VC[3*es+:3]], desc_head_slots[5*es+:5], desc_head_valid[es]
+        stay_res_q[4*es+:4] <= cover_levels(
+            margin_res[SRC_VC[3*es+:3]], stay_slots[5*es+:5], stay_valid[es]
         );
-        head_sh_q[4*es+:4] <= cover_levels(
-            margin_sh, desc_head_slots[5*es+:5], desc_head_valid[es]
+        stay_sh_q[4*es+:4] <= cover_levels(margin_sh, stay_slots[5*es+:5], stay_valid[es]);
+        stay_cap_q[4*es+:4] <= cover_levels(
+            margin_cap[SRC_VC[3*es+:3]], stay_slots[5*es+:5], stay_valid[es]
         );
-        head_cap_q[4*es+:4] <= cover_levels(
-            margin_cap[SRC_VC[3*es+:3]], desc_head_slots[5*es+:5], desc_head_valid[es]
+        move_res_q[4*es+:4] <= cover_levels(
+            margin_res[SRC_VC[3*es+:3]], move_slots[5*es+:5], move_valid[es]
         );
-        next_res_q[4*es+:4] <= cover_levels(
-            margin_res[SRC_VC[3*es+:3]], desc_next_slots[5*es+:5], desc_next_valid[es]
-        );
-        next_sh_q[4*es+:4] <= cover_levels(
-            margin_sh, desc_next_slots[5*es+:5], desc_next_valid[es]
-        );
-        next_cap_q[4*es+:4] <= cover_levels(
-            margin_cap[SRC_VC[3*es+:3]], desc_next_slots[5*es+:5], desc_next_valid[es]
-        );
-        next2_res_q[4*es+:4] <= cover_levels(
-            margin_res[SRC_VC[3*es+:3]], desc_next2_slots[5*es+:5], desc_next2_valid[es]
-        );
-        next2_sh_q[4*es+:4] <= cover_levels(
-            margin_sh, desc_next2_slots[5*es+:5], desc_next2_valid[es]
-        );
-        next2_cap_q[4*es+:4] <= cover_levels(
-            margin_cap[SRC_VC[3*es+:3]], desc_next2_slots[5*es+:5], desc_next2_valid[es]
+        move_sh_q[4*es+:4] <= cover_levels(margin_sh, move_slots[5*es+:5], move_valid[es]);
+        move_cap_q[4*es+:4] <= cover_levels(
+            margin_cap[SRC_VC[3*es+:3]], move_slots[5*es+:5], move_valid[es]
         );
       end
     end
   end
 
-  // Grants in flight per pool and cap, counted when the grants are registered
-  reg [1:0] n_res[0:NVC-1];
-  reg [1:0] n_cap[0:NVC-1];
-  reg [1:0] n_sh;
-
-  // Levels of the message each source offers now. The levels were formed before
-  // the grants of the last two cycles had popped their queues.
-  reg [NSRC-1:0] pick1_q, pick2_q;
-  reg  [NSRC-1:0] popped2_q;
-  wire [NSRC-1:0] popped_q = pick1_q | pick2_q;
-  reg [4*NSRC-1:0] lvl_res, lvl_sh, lvl_cap;
-  integer ls;
-  always @(*) begin
-    for (ls = 0; ls < NSRC; ls = ls + 1) begin
-      case ({
-        popped2_q[ls], popped_q[ls]
-      })
-        2'b00: begin
-          lvl_res[4*ls+:4] = head_res_q[4*ls+:4];
-          lvl_sh[4*ls+:4]  = head_sh_q[4*ls+:4];
-          lvl_cap[4*ls+:4] = head_cap_q[4*ls+:4];
-        end
-        2'b11: begin
-          lvl_res[4*ls+:4] = next2_res_q[4*ls+:4];
-          lvl_sh[4*ls+:4]  = next2_sh_q[4*ls+:4];
-          lvl_cap[4*ls+:4] = next2_cap_q[4*ls+:4];
-        end
-        default: begin
-          lvl_res[4*ls+:4] = next_res_q[4*ls+:4];
-          lvl_sh[4*ls+:4]  = next_sh_q[4*ls+:4];
-          lvl_cap[4*ls+:4] = next_cap_q[4*ls+:4];
-        end
-      endcase
-    end
-  end
+  // Grants in flight per pool and cap, kept as thermometer bits (one or more,
+  // two) so that the level select needs no decode
+  reg [NVC-1:0] res_ge1_q, res_ge2_q, cap_ge1_q, cap_ge2_q;
+  reg sh_ge1_q, sh_ge2_q;
 
   // Keep two sign bits per deficit, positive now and positive after one more
   // quantum. While a replenish is being applied its result is not yet in the
@@ -334,105 +246,93 @@ module tbl_tx_arb #(
 
   // Credit for the first pick, and for a second pick that must leave room for
   // the first at its largest size on every pool and cap, so the two picks are
-  // made side by side rather than one after the other
+  // made side by side rather than one after the other. The levels are monotone,
+  // so the one at the count of grants in flight is an AND-OR of the thermometer.
   reg [NSRC-1:0] ok1, res1, ok2, res2;
-  reg [1:0] n2_res, n2_cap;
-  wire [1:0] n2_sh = n_sh + 2'd1;
+  reg [3:0] lvl_res, lvl_sh, lvl_cap;
+  reg r_ge1, r_ge2, c_ge1, c_ge2;
   integer o1;
   always @(*) begin
     for (o1 = 0; o1 < NSRC; o1 = o1 + 1) begin
-      res1[o1] = level_at(lvl_res[4*o1+:4], n_res[SRC_VC[3*o1+:3]]);
+      lvl_res = popped_q[o1] ? move_res_q[4*o1+:4] : stay_res_q[4*o1+:4];
+      lvl_sh = popped_q[o1] ? move_sh_q[4*o1+:4] : stay_sh_q[4*o1+:4];
+      lvl_cap = popped_q[o1] ? move_cap_q[4*o1+:4] : stay_cap_q[4*o1+:4];
+      r_ge1 = res_ge1_q[SRC_VC[3*o1+:3]];
+      r_ge2 = res_ge2_q[SRC_VC[3*o1+:3]];
+      c_ge1 = cap_ge1_q[SRC_VC[3*o1+:3]];
+      c_ge2 = cap_ge2_q[SRC_VC[3*o1+:3]];
+      res1[o1] = level_at(lvl_res[2:0], r_ge1, r_ge2);
       ok1[o1] = res1[o1] |
-          (level_at(lvl_sh[4*o1+:4], n_sh) & level_at(lvl_cap[4*o1+:4], n_cap[SRC_VC[3*o1+:3]]));
-      n2_res = n_res[SRC_VC[3*o1+:3]] + 2'd1;
-      n2_cap = n_cap[SRC_VC[3*o1+:3]] + 2'd1;
-      res2[o1] = level_at(lvl_res[4*o1+:4], n2_res);
-      ok2[o1] = res2[o1] | (level_at(lvl_sh[4*o1+:4], n2_sh) & level_at(lvl_cap[4*o1+:4], n2_cap));
+          (level_at(lvl_sh[2:0], sh_ge1_q, sh_ge2_q) & level_at(lvl_cap[2:0], c_ge1, c_ge2));
+      res2[o1] = level_at(lvl_res[3:1], r_ge1, r_ge2);
+      ok2[o1] = res2[o1] |
+          (level_at(lvl_sh[3:1], sh_ge1_q, sh_ge2_q) & level_at(lvl_cap[3:1], c_ge1, c_ge2));
     end
   end
 
-  // Pick from the first tier that has a candidate. The second grant must come
-  // from the same tier, or a source without deficit would ride along whenever a
-  // single source is left with one, and its debt would grow without bound.
-  // The second grant is the highest candidate of the tier, found beside the
-  // first rather than after it. A source that can take a second grant can take
-  // a first (ok2 implies ok1), so the two meet only when the tier has one
-  // candidate for the second grant, which is then the first grant itself.
-  wire [8*NSRC-1:0] tiers1 = tier_sets(ok1, vpos, vrpos, ppos, prpos);
-  wire [8*NSRC-1:0] tiers2 = tier_sets(ok2, vpos, vrpos, ppos, prpos);
-  reg [8*NSRC-1:0] first1, first2;
-  integer tk;
+  // Offered message of each source, past the one that pops this cycle
+  localparam integer MSG_W = SRC_W + 16;
+  reg [MSG_W*NSRC-1:0] offer_msg;
+  integer os;
   always @(*) begin
-    for (tk = 0; tk < 8; tk = tk + 1) begin
-      first1[NSRC*tk+:NSRC] = first_one(tiers1[NSRC*tk+:NSRC]);
-      first2[NSRC*tk+:NSRC] = last_one(tiers2[NSRC*tk+:NSRC]) & ~first1[NSRC*tk+:NSRC];
-    end
-  end
-
-  // Work out per tier which VCs and pools its picks would draw on, beside the
-  // choice of tier, so that only a select by tier follows the search
-  reg [8*NVC-1:0] t_vc1, t_vc2, t_res1, t_res2, t_cap1, t_cap2;
-  reg [7:0] t_sh1, t_sh2, t_any2;
-  integer tv;
-  always @(*) begin
-    for (tk = 0; tk < 8; tk = tk + 1) begin
-      t_sh1[tk]  = |(first1[NSRC*tk+:NSRC] & ~res1);
-      t_sh2[tk]  = |(first2[NSRC*tk+:NSRC] & ~res2);
-      t_any2[tk] = |first2[NSRC*tk+:NSRC];
-      for (tv = 0; tv < NVC; tv = tv + 1) begin
-        t_vc1[NVC*tk+tv]  = |(first1[NSRC*tk+:NSRC] & in_vc[tv]);
-        t_vc2[NVC*tk+tv]  = |(first2[NSRC*tk+:NSRC] & in_vc[tv]);
-        t_res1[NVC*tk+tv] = |(first1[NSRC*tk+:NSRC] & in_vc[tv] & res1);
-        t_res2[NVC*tk+tv] = |(first2[NSRC*tk+:NSRC] & in_vc[tv] & res2);
-        t_cap1[NVC*tk+tv] = |(first1[NSRC*tk+:NSRC] & in_vc[tv] & ~res1);
-        t_cap2[NVC*tk+tv] = |(first2[NSRC*tk+:NSRC] & in_vc[tv] & ~res2);
+    for (os = 0; os < NSRC; os = os + 1) begin
+      if (popped_q[os]) begin
+        offer_msg[MSG_W*os+:MSG_W] = {
+          os[SRC_W-1:0],
+          desc_next_last[4*os+:4],
+          desc_next_rows[2*os+:2],
+          desc_next_charge[5*os+:5],
+          desc_next_slots[5*os+:5]
+        };
+      end else begin
+        offer_msg[MSG_W*os+:MSG_W] = {
+          os[SRC_W-1:0],
+          desc_head_last[4*os+:4],
+          desc_head_rows[2*os+:2],
+          desc_head_charge[5*os+:5],
+          desc_head_slots[5*os+:5]
+        };
       end
     end
   end
 
-  // Take the first tier with a candidate. The last tier holds every candidate.
-  reg [7:0] tier_hot;
-  reg [7:0] tier_seen;
-  reg [2:0] tier1;
-  reg [NSRC-1:0] pick1, pick2;
-  reg [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
-  reg s_sh1, s_sh2, s_any2;
-  integer ts;
-  always @(*) begin
-    tier_seen = 8'd0;
-    for (ts = 0; ts < 8; ts = ts + 1) begin
-      tier_hot[ts]  = (ts == 7 || |tiers1[NSRC*ts+:NSRC]) && tier_seen == 8'd0;
-      tier_seen[ts] = |tiers1[NSRC*ts+:NSRC];
-    end
-    tier1  = 3'd0;
-    pick1  = {NSRC{1'b0}};
-    pick2  = {NSRC{1'b0}};
-    f_vc1  = {NVC{1'b0}};
-    f_vc2  = {NVC{1'b0}};
-    s_res1 = {NVC{1'b0}};
-    s_res2 = {NVC{1'b0}};
-    s_cap1 = {NVC{1'b0}};
-    s_cap2 = {NVC{1'b0}};
-    s_sh1  = 1'b0;
-    s_sh2  = 1'b0;
-    s_any2 = 1'b0;
-    for (ts = 0; ts < 8; ts = ts + 1) begin
-      if (tier_hot[ts]) begin
-        tier1  = tier1 | ts[2:0];
-        pick1  = pick1 | first1[NSRC*ts+:NSRC];
-        pick2  = pick2 | first2[NSRC*ts+:NSRC];
-        f_vc1  = f_vc1 | t_vc1[NVC*ts+:NVC];
-        f_vc2  = f_vc2 | t_vc2[NVC*ts+:NVC];
-        s_res1 = s_res1 | t_res1[NVC*ts+:NVC];
-        s_res2 = s_res2 | t_res2[NVC*ts+:NVC];
-        s_cap1 = s_cap1 | t_cap1[NVC*ts+:NVC];
-        s_cap2 = s_cap2 | t_cap2[NVC*ts+:NVC];
-        s_sh1  = s_sh1 | t_sh1[ts];
-        s_sh2  = s_sh2 | t_sh2[ts];
-        s_any2 = s_any2 | t_any2[ts];
-      end
-    end
-  end
+  // Find the picks
+  wire [NSRC-1:0] pick1, pick2;
+  wire [2:0] tier1;
+  wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
+  wire s_sh1, s_sh2, s_any2;
+  wire [MSG_W-1:0] msg1, msg2;
+
+  tbl_tx_arb_pick #(
+      .NSRC  (NSRC),
+      .SRC_VC(SRC_VC),
+      .NVC   (NVC),
+      .MSG_W (MSG_W)
+  ) u_pick (
+      .ok1      (ok1),
+      .res1     (res1),
+      .ok2      (ok2),
+      .res2     (res2),
+      .vpos     (vpos),
+      .vrpos    (vrpos),
+      .ppos     (ppos),
+      .prpos    (prpos),
+      .offer_msg(offer_msg),
+      .pick1    (pick1),
+      .pick2    (pick2),
+      .tier1    (tier1),
+      .f_vc1    (f_vc1),
+      .f_vc2    (f_vc2),
+      .s_res1   (s_res1),
+      .s_res2   (s_res2),
+      .s_cap1   (s_cap1),
+      .s_cap2   (s_cap2),
+      .s_sh1    (s_sh1),
+      .s_sh2    (s_sh2),
+      .s_any2   (s_any2),
+      .msg1     (msg1),
+      .msg2     (msg2)
+  );
 
   // Grant only while the link is up and the aligner has room. The last tier
   // holds every candidate, so a first grant is made whenever any source can.
@@ -443,19 +343,9 @@ module tbl_tx_arb #(
   // Pop the queues from the registered grants
   assign desc_pop = popped_q;
 
-  // Count the new grants per pool and cap for the next pick
+  // Draw a grant on the shared pool when its reserved pool does not cover it
   wire pool1 = s_sh1;
   wire pool2 = s_sh2;
-  reg [1:0] n_res_d[0:NVC-1];
-  reg [1:0] n_cap_d[0:NVC-1];
-  wire [1:0] n_sh_d = {1'b0, enable & s_sh1} + {1'b0, enable & s_sh2};
-  integer nv;
-  always @(*) begin
-    for (nv = 0; nv < NVC; nv = nv + 1) begin
-      n_res_d[nv] = {1'b0, enable & s_res1[nv]} + {1'b0, enable & s_res2[nv]};
-      n_cap_d[nv] = {1'b0, enable & s_cap1[nv]} + {1'b0, enable & s_cap2[nv]};
-    end
-  end
 
   // Replenish a level when a pick had to reach below its positive tiers; skip
   // the cycle after a replenish because the positive bits lag by one cycle
@@ -463,64 +353,6 @@ module tbl_tx_arb #(
   wire repl_port = port_repl_tier(tier1);
   wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
       (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
-
-  // Offered message of each source, past the one that pops this cycle
-  reg [5*NSRC-1:0] offer_slots, offer_charge;
-  reg [2*NSRC-1:0] offer_rows;
-  reg [4*NSRC-1:0] offer_last;
-  integer os;
-  always @(*) begin
-    for (os = 0; os < NSRC; os = os + 1) begin
-      if (popped_q[os]) begin
-        offer_slots[5*os+:5]  = desc_next_slots[5*os+:5];
-        offer_charge[5*os+:5] = desc_next_charge[5*os+:5];
-        offer_rows[2*os+:2]   = desc_next_rows[2*os+:2];
-        offer_last[4*os+:4]   = desc_next_last[4*os+:4];
-      end else begin
-        offer_slots[5*os+:5]  = desc_head_slots[5*os+:5];
-        offer_charge[5*os+:5] = desc_head_charge[5*os+:5];
-        offer_rows[2*os+:2]   = desc_head_rows[2*os+:2];
-        offer_last[4*os+:4]   = desc_head_last[4*os+:4];
-      end
-    end
-  end
-
-  // Gather the picked messages for every tier beside the tier choice, and
-  // select by tier at the end
-  localparam integer MSG_W = SRC_W + 16;
-  reg [MSG_W*NSRC-1:0] offer_msg;
-  reg [MSG_W*8-1:0] t_msg1, t_msg2;
-  reg [MSG_W-1:0] msg1, msg2;
-  integer gs, gt;
-  always @(*) begin
-    for (gs = 0; gs < NSRC; gs = gs + 1) begin
-      offer_msg[MSG_W*gs+:MSG_W] = {
-        gs[SRC_W-1:0],
-        offer_last[4*gs+:4],
-        offer_rows[2*gs+:2],
-        offer_charge[5*gs+:5],
-        offer_slots[5*gs+:5]
-      };
-    end
-    t_msg1 = {MSG_W * 8{1'b0}};
-    t_msg2 = {MSG_W * 8{1'b0}};
-    for (gt = 0; gt < 8; gt = gt + 1) begin
-      for (gs = 0; gs < NSRC; gs = gs + 1) begin
-        if (first1[NSRC*gt+gs])
-          t_msg1[MSG_W*gt+:MSG_W] = t_msg1[MSG_W*gt+:MSG_W] | offer_msg[MSG_W*gs+:MSG_W];
-        if (first2[NSRC*gt+gs])
-          t_msg2[MSG_W*gt+:MSG_W] = t_msg2[MSG_W*gt+:MSG_W] | offer_msg[MSG_W*gs+:MSG_W];
-      end
-    end
-    msg1 = {MSG_W{1'b0}};
-    msg2 = {MSG_W{1'b0}};
-    for (gt = 0; gt < 8; gt = gt + 1) begin
-      if (tier_hot[gt]) begin
-        msg1 = msg1 | t_msg1[MSG_W*gt+:MSG_W];
-        msg2 = msg2 | t_msg2[MSG_W*gt+:MSG_W];
-      end
-    end
-  end
 
   wire [SRC_W-1:0] src1 = msg1[16+:SRC_W];
   wire [SRC_W-1:0] src2 = msg2[16+:SRC_W];
@@ -545,7 +377,6 @@ module tbl_tx_arb #(
   end
 
   // Register the grants
-  integer rn;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gnt_valid_q <= 2'b00;
@@ -560,18 +391,18 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= {NVC{1'b0}};
       pick1_q <= {NSRC{1'b0}};
       pick2_q <= {NSRC{1'b0}};
-      popped2_q <= {NSRC{1'b0}};
-      n_sh <= 2'd0;
-      for (rn = 0; rn < NVC; rn = rn + 1) begin
-        n_res[rn] <= 2'd0;
-        n_cap[rn] <= 2'd0;
-      end
+      res_ge1_q <= {NVC{1'b0}};
+      res_ge2_q <= {NVC{1'b0}};
+      cap_ge1_q <= {NVC{1'b0}};
+      cap_ge2_q <= {NVC{1'b0}};
+      sh_ge1_q <= 1'b0;
+      sh_ge2_q <= 1'b0;
       fl_res1_q <= {NVC{1'b0}};
       fl_res2_q <= {NVC{1'b0}};
       fl_cap1_q <= {NVC{1'b0}};
       fl_cap2_q <= {NVC{1'b0}};
-      fl_sh1_q  <= 1'b0;
-      fl_sh2_q  <= 1'b0;
+      fl_sh1_q <= 1'b0;
+      fl_sh2_q <= 1'b0;
     end else begin
       gnt_valid_q <= {grant2, grant1};
       gnt_src_q <= {src2, src1};
@@ -583,20 +414,21 @@ module tbl_tx_arb #(
       gnt_last_q <= {last2, last1};
       gnt_repl_vc_q <= repl_vc_d;
       gnt_repl_port_q <= repl_port_d;
-      pick1_q <= grant1 ? pick1 : {NSRC{1'b0}};
-      pick2_q <= grant2 ? pick2 : {NSRC{1'b0}};
-      popped2_q <= lc_flush ? {NSRC{1'b0}} : popped_q;
-      n_sh <= n_sh_d;
-      for (rn = 0; rn < NVC; rn = rn + 1) begin
-        n_res[rn] <= n_res_d[rn];
-        n_cap[rn] <= n_cap_d[rn];
-      end
+      // A pick is empty when its grant is not made, so only the enable gates it
+      pick1_q <= enable ? pick1 : {NSRC{1'b0}};
+      pick2_q <= enable ? pick2 : {NSRC{1'b0}};
+      res_ge1_q <= {NVC{enable}} & (s_res1 | s_res2);
+      res_ge2_q <= {NVC{enable}} & s_res1 & s_res2;
+      cap_ge1_q <= {NVC{enable}} & (s_cap1 | s_cap2);
+      cap_ge2_q <= {NVC{enable}} & s_cap1 & s_cap2;
+      sh_ge1_q <= enable & (s_sh1 | s_sh2);
+      sh_ge2_q <= enable & s_sh1 & s_sh2;
       fl_res1_q <= {NVC{enable}} & s_res1;
       fl_res2_q <= {NVC{enable}} & s_res2;
       fl_cap1_q <= {NVC{enable}} & s_cap1;
       fl_cap2_q <= {NVC{enable}} & s_cap2;
-      fl_sh1_q  <= enable & s_sh1;
-      fl_sh2_q  <= enable & s_sh2;
+      fl_sh1_q <= enable & s_sh1;
+      fl_sh2_q <= enable & s_sh2;
     end
   end
 

@@ -4,6 +4,7 @@ dv/models/fakeram7_64x256.v
 dv/models/fakeram7_256x256.v
 rtl/link/tbl_tx_srcq.v
 rtl/link/tbl_tx_rowram.v
+rtl/link/tbl_tx_arb_pick.v
 rtl/link/tbl_tx_arb.v
 rtl/link/tbl_tx_align.v
 rtl/link/tbl_tx_packer.v
