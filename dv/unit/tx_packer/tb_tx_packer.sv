@@ -397,6 +397,9 @@ module tb_tx_packer;
   bit stat_on = 1'b0;
   int stat_flits = 0;
   int stat_flits3 = 0;
+  int gap_flits = 0;
+  int gap_flits3 = 0;
+  int gap_closed = 0;
   int stat_slots = 0;
   int stat_ready = 0;
   int stat_src_slots[NSRC];
@@ -741,6 +744,35 @@ module tb_tx_packer;
     check(percent(stat_flits3, stat_flits) >= 95.0,
           "64 B writes pack three per flit in under 95% of flits");
 
+    // Four sources of 64 B writes whose supply stops now and then, long enough for
+    // the queues to run dry and the open flit to close, or for a few cycles only.
+    // Flits are counted once the supply has been steady again for 200 cycles.
+    $display("tb_tx_packer: phase 64 B writes with gaps started at cycle %0d", cycle);
+    gap_flits  = 0;
+    gap_flits3 = 0;
+    gap_closed = partial_flits;
+    for (int g = 0; g < 16; g++) begin
+      for (int s = 0; s < NSRC; s++) gen_on[s] = 1'b0;
+      repeat ((g % 2 == 0) ? rnd_range(60, 200) : rnd_range(1, 6)) @(posedge clk);
+      for (int s = 0; s < 4; s++) gen_on[s] = 1'b1;
+      repeat (200) @(posedge clk);
+      stats_reset();
+      stat_on = 1'b1;
+      repeat (300) @(posedge clk);
+      stat_on = 1'b0;
+      gap_flits += stat_flits;
+      gap_flits3 += stat_flits3;
+    end
+    drain("64 B writes with gaps");
+    gap_closed = partial_flits - gap_closed;
+    $display("tb_tx_packer: 64 B writes with gaps: %0d flits closed early at the gaps", gap_closed);
+    $display(
+        "tb_tx_packer: 64 B writes with gaps: %0d of %0d steady flits carry three messages (%0.2f%%)",
+        gap_flits3, gap_flits, percent(gap_flits3, gap_flits));
+    check(gap_closed > 0, "64 B writes with gaps: no flit closed early, case not reached");
+    check(gap_flits > 0 && percent(gap_flits3, gap_flits) >= 95.0,
+          "64 B writes after gaps pack three per flit in under 95% of flits");
+
     // One source alone with two full rows per message
     set_traffic(MIX_W16, NSRC'('h1));
     run_phase("one source", 500, 4000);
@@ -841,7 +873,8 @@ module tb_tx_packer;
              accepted_msgs, delivered_msgs, debits_seen, partial_flits);
     $display("tb_tx_packer: grant lead %0d rows, %0d messages kept open across a flush",
              GRANT_LEAD_ROWS, kept_msgs);
-    if (KEEP_OPEN_MSG != 0) check(kept_msgs > 0, "no message was open at a flush: case not reached");
+    if (KEEP_OPEN_MSG != 0)
+      check(kept_msgs > 0, "no message was open at a flush: case not reached");
     $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
     if (errors > 0) $fatal(1);
     $finish;
