@@ -448,9 +448,11 @@ module tbl_tx_align #(
   wire emit_full = can_emit & (total >= FLIT_SLOTS);
   wire emit = emit_full | close_go;
 
-  // Place row A at the fill point and rows B and C right after it
-  wire [5:0] off_b = fill_q + {2'b00, fa_n_q};
-  wire [5:0] off_c = off_b + {2'b00, fb_n_q};
+  // Place row A at the fill point and rows B and C right after it. Their
+  // offsets are registered, so the shifts start from flops.
+  reg [5:0] off_b_q, off_c_q;
+  wire [5:0] off_b = off_b_q;
+  wire [5:0] off_c = off_c_q;
   wire [NC*SW-1:0] place_a = {{(NC - 8) * SW{1'b0}}, fa_row} << (SW * fill_q);
   wire [NC*SW-1:0] place_b = {{(NC - 8) * SW{1'b0}}, fb_row} << (SW * off_b);
   wire [NC*SW-1:0] place_c = {{(NC - 8) * SW{1'b0}}, fc_row} << (SW * off_c);
@@ -490,9 +492,45 @@ module tbl_tx_align #(
   wire [5:0] total_left = total - FLIT_SLOTS;
   wire [5:0] fill_after = emit_full ? total_left : (close_go ? 6'd0 : total);
 
+  // Form the next offsets of rows B and C for every outcome of the take and the
+  // emit, and choose among them by those late decisions. A take loads the next
+  // fetch, and without one the fetch stage keeps its rows or loads when empty.
+  wire [5:0] a_new = have0 ? {2'b00, a_n} : 6'd0;
+  wire [5:0] ab_new = a_new + ((have0 && b_valid) ? {2'b00, b_n} : 6'd0);
+  wire [5:0] a_hold = fetch_valid_q ? {2'b00, fa_n_q} : a_new;
+  wire [5:0] ab_hold = fetch_valid_q ? {2'b00, fa_n_q} + {2'b00, fb_n_q} : ab_new;
+  wire [5:0] in_left = in_total - FLIT_SLOTS;
+  wire [5:0] fill_left = fill_q - FLIT_SLOTS;
+  wire [5:0] b_take_emit = in_left + a_new;
+  wire [5:0] c_take_emit = in_left + ab_new;
+  wire [5:0] b_take = in_total + a_new;
+  wire [5:0] c_take = in_total + ab_new;
+  wire [5:0] b_keep_emit = fill_left + a_hold;
+  wire [5:0] c_keep_emit = fill_left + ab_hold;
+  wire [5:0] b_keep = fill_q + a_hold;
+  wire [5:0] c_keep = fill_q + ab_hold;
+  reg [5:0] off_b_d, off_c_d;
+  always @(*) begin
+    if (pack_take) begin
+      off_b_d = emit_full ? b_take_emit : b_take;
+      off_c_d = emit_full ? c_take_emit : c_take;
+    end else if (emit_full) begin
+      off_b_d = b_keep_emit;
+      off_c_d = c_keep_emit;
+    end else if (close_go) begin
+      off_b_d = a_hold;
+      off_c_d = ab_hold;
+    end else begin
+      off_b_d = b_keep;
+      off_c_d = c_keep;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= 6'd0;
+      off_b_q <= 6'd0;
+      off_c_q <= 6'd0;
       room_q <= ACC_SLOTS;
       room_emit_q <= TAKE_MAX;
       acc_kinds_q <= {2 * ACC{1'b0}};
@@ -501,6 +539,8 @@ module tbl_tx_align #(
       idle_cnt_q <= {WAIT_W{1'b0}};
     end else if (flush) begin
       fill_q <= 6'd0;
+      off_b_q <= 6'd0;
+      off_c_q <= 6'd0;
       room_q <= ACC_SLOTS;
       room_emit_q <= TAKE_MAX;
       acc_kinds_q <= {2 * ACC{1'b0}};
@@ -509,6 +549,8 @@ module tbl_tx_align #(
       idle_cnt_q <= {WAIT_W{1'b0}};
     end else begin
       fill_q <= fill_after;
+      off_b_q <= off_b_d;
+      off_c_q <= off_c_d;
       room_q <= ACC_SLOTS - fill_after;
       room_emit_q <= TAKE_MAX - fill_after;
       acc_kinds_q <= emit_full ? comb_kinds[2*NP+:2*ACC] :
