@@ -15,7 +15,8 @@ Module                     Contents
 =========================  ==============================================================
 ``tbl_link``               the link layer shared by both builds
 ``tbl_tx_packer``          source queues (``tbl_tx_srcq``), row store (``tbl_tx_rowram``),
-                           arbiter (``tbl_tx_arb``) and slot aligner (``tbl_tx_align``)
+                           arbiter (``tbl_tx_arb``, its pick in ``tbl_tx_arb_pick``) and
+                           slot aligner (``tbl_tx_align``)
 ``tbl_tx_commit``          flit choice, slot 0, CRC pipeline, PCS output
 ``tbl_replay``             512-flit replay buffer, acks, NAK, timeout, go-back-N
 ``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
@@ -56,23 +57,29 @@ and only the descriptors, the slot kinds and the pointers stay in flops. The
 descriptor is written as the last row arrives and counted once that row reaches
 its bank, so the descriptor write does not wait for the bank choice.
 
-The arbiter works from registered credit levels. For the three oldest messages
-of every source it keeps one bit per pool and cap that says whether the pool
-still covers the message after k more grants of 19 slots, taken from the
-tracker's view minus the grants it has not seen yet. The pick is a find-first
-over eight priority tiers built from these bits and the signs of the deficit
-counters, so it runs from registers to a find-first to registers. Up to two
-messages are granted per cycle, and both debit the tracker in the grant cycle.
-The first grant is the lowest candidate of the first tier that has one, and the
-second is the highest candidate of that tier that can take a second grant. The
-two are found side by side, because a source that can take a second grant can
-also take a first, so the second search only has to exclude the first grant.
-Everything the grant registers take from the picks (source, size, rows, VC and
-pool) is gathered for every tier beside the choice of tier, so only a select by
-tier lies between the find-first and the registers.
-The source queues pop their descriptors one cycle after the grant, from the
-registered grants, and the levels of the third message cover that cycle.
-A second grant on one pool needs room for both at their largest size.
+The arbiter works from registered credit levels. For the message each source
+offers in the next cycle it keeps one bit per pool and cap that says whether
+the pool still covers the message after k more grants of 19 slots, taken from
+the tracker's view minus the grants it has not seen yet. The source queues pop
+their descriptors one cycle after the grant, from the registered grants, so
+the offer depends on whether the source is granted now. The levels are
+therefore registered for both offers, and the pick selects between them by the
+source's own last grant. The grants still in flight on each pool and cap are
+kept as thermometer bits, and the levels are monotone, so the level at that
+count is an AND-OR of the registers.
+
+Up to two messages are granted per cycle, and both debit the tracker in the
+grant cycle. The candidates are ordered in eight tiers by the signs of their
+class and port deficits. The first grant is the lowest candidate of the first
+tier that has one, and the second is the highest candidate of that tier that
+can take a second grant, unless that is the first grant itself. A second grant
+on one pool needs room for both at their largest size, and a source that can
+take a second grant can also take a first. The tier of each source depends
+only on registered deficit bits, so the arbiter orders every pair of sources
+(lower tier, or same tier and lower index) from them while the credit bits are
+formed. Each grant is then one wide AND-OR of the credit bits against that
+order, and the grant registers gather the source, size, rows, VC and pool
+behind it. The pick lives in ``tbl_tx_arb_pick``.
 
 Deficits are kept per VC and per port within a request VC. A weight w gives a
 quantum of 16w slots. A message is charged its slots, and a read request its
@@ -100,7 +107,15 @@ The open flit holds up to ``TBL_PK_ACC_SLOTS`` (23) slots beside the flit that
 waits for the commit stage. Three rows are taken whenever a flit can leave, and
 the leftover then always fits. The aligner places the slots at the fill point
 of the open flit and hands the flit to the commit stage when it is full or when
-nothing has been eligible for ``TBL_CLOSE_WAIT`` cycles.
+nothing has been eligible for ``TBL_CLOSE_WAIT`` cycles. The offsets of the
+second and third row are registered beside the fill point, formed for every
+outcome of the take and the emit, so the row shifters start from flops.
+
+A flit closed on idle always ends at a message boundary, so gaps in a stream
+of 64 B writes never move the writes within later flits. Only a message of
+another size does: a 64 B write with a partial strobe takes six slots and
+moves every later write by one slot until four more such writes or an idle
+close bring it back.
 
 The arbiter grants only while the granted rows that are not yet fetched stay
 within ``GRANT_LEAD_ROWS``, so messages wait in their source queues, where the
