@@ -442,10 +442,11 @@ module tbl_tx_align #(
   wire can_emit = ~out_valid_q | pk_flit_ready;
   wire [5:0] in_total = fill_q + in_n_q;
   assign pack_take = fetch_valid_q & ((in_n_q <= room_q) | (can_emit & (in_n_q <= room_emit_q)));
-  wire [5:0] total = pack_take ? in_total : fill_q;
   wire idle = ~fetch_valid_q & ~have0 & ~|gnt_valid;
   wire close_go = (idle_cnt_q == WAIT_DONE) & (fill_q != 6'd0) & can_emit & idle;
-  wire emit_full = can_emit & (total >= FLIT_SLOTS);
+  wire in_full = in_total >= FLIT_SLOTS;
+  wire fill_full = fill_q >= FLIT_SLOTS;
+  wire emit_full = can_emit & (pack_take ? in_full : fill_full);
   wire emit = emit_full | close_go;
 
   // Place row A at the fill point and rows B and C right after it. Their
@@ -489,8 +490,15 @@ module tbl_tx_align #(
     flit_data[SW*zs+:SW] = (comb_kinds[2*zs+:2] == TBL_SK_EMPTY) ? {SW{1'b0}} : comb_data[SW*zs+:SW];
   end
 
-  wire [5:0] total_left = total - FLIT_SLOTS;
-  wire [5:0] fill_after = emit_full ? total_left : (close_go ? 6'd0 : total);
+  wire [5:0] in_left = in_total - FLIT_SLOTS;
+  wire [5:0] fill_left = fill_q - FLIT_SLOTS;
+  reg  [5:0] fill_after;
+  always @(*) begin
+    if (pack_take) fill_after = emit_full ? in_left : in_total;
+    else if (emit_full) fill_after = fill_left;
+    else if (close_go) fill_after = 6'd0;
+    else fill_after = fill_q;
+  end
 
   // Form the next offsets of rows B and C for every outcome of the take and the
   // emit, and choose among them by those late decisions. A take loads the next
@@ -499,8 +507,6 @@ module tbl_tx_align #(
   wire [5:0] ab_new = a_new + ((have0 && b_valid) ? {2'b00, b_n} : 6'd0);
   wire [5:0] a_hold = fetch_valid_q ? {2'b00, fa_n_q} : a_new;
   wire [5:0] ab_hold = fetch_valid_q ? {2'b00, fa_n_q} + {2'b00, fb_n_q} : ab_new;
-  wire [5:0] in_left = in_total - FLIT_SLOTS;
-  wire [5:0] fill_left = fill_q - FLIT_SLOTS;
   wire [5:0] b_take_emit = in_left + a_new;
   wire [5:0] c_take_emit = in_left + ab_new;
   wire [5:0] b_take = in_total + a_new;
