@@ -86,10 +86,18 @@ def main():
         with open(os.path.join(work, "gate.v"), "w") as handle:
             handle.write("\n".join(lines))
 
+        # Read the units the module instantiates, the same in both copies
+        units = []
+        for name in sorted(set(re.findall(r"^\s*(tbl_\w+)\s*#\s*\(", "\n".join(lines), re.M))):
+            for folder, _, names in os.walk(os.path.join(ROOT, "rtl")):
+                if name + ".v" in names:
+                    units.append("read_verilog -sv -I%s %s" % (
+                        os.path.join(ROOT, "rtl", "include"), os.path.join(folder, name + ".v")))
+
         # Build the miter of the two
         module = proof["module"]
         params = " ".join("-set %s %s" % tuple(p.split("=", 1)) for p in proof["params"].split())
-        script = "\n".join([
+        script = "\n".join(units + [
             "read_verilog -sv -I%s gold.v" % os.path.join(ROOT, "rtl", "include"),
             "rename %s gold" % module,
             "read_verilog -sv -I%s gate.v" % os.path.join(ROOT, "rtl", "include"),
