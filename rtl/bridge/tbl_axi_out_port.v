@@ -8,6 +8,7 @@ module tbl_axi_out_port #(
     input wire lc_up,
     input wire lc_flush,
     input wire [7:0] cfg_die_id,
+    input wire [7:0] cfg_weight,
     input wire s_axi_awvalid,
     output wire s_axi_awready,
     input wire [5:0] s_axi_awid,
@@ -243,7 +244,8 @@ module tbl_axi_out_port #(
 
   // Headers
   wire [127:0] rd_hdr = {
-    32'd0,
+    24'd0,
+    cfg_weight,
     pc_addr,
     1'b0,
     pc_rlen,

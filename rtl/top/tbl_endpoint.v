@@ -233,6 +233,7 @@ module tbl_endpoint (
       .lc_up        (lc_up),
       .lc_flush     (lc_flush),
       .cfg_die_id   (cfg_die_id),
+      .cfg_port_weight(cfg_port_weight),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid   (s_axi_awid),

@@ -18,6 +18,7 @@ module tb_axi_out;
   localparam logic [47:0] WR_BASE = 48'h0000_2000_0000;
   localparam logic [47:0] ORDER_ADDR = WR_BASE + 48'h8_0000;
   localparam logic [7:0] DIE_ID = 8'h5A;
+  localparam logic [31:0] PORT_WEIGHT = 32'h04_02_00_07;
 
   // Piece of a burst as the bridge must send it
   typedef struct packed {
@@ -143,6 +144,7 @@ module tb_axi_out;
       .lc_up        (lc_up),
       .lc_flush     (lc_flush),
       .cfg_die_id   (DIE_ID),
+      .cfg_port_weight(PORT_WEIGHT),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid   (s_axi_awid),
@@ -1338,7 +1340,8 @@ module tb_axi_out;
     checks++;
     if (hdr[4:2] != {1'b0, pc.cls} || s % 4 != pc.cls || hdr[13:12] != pc.port ||
         hdr[31:24] != DIE_ID || hdr[39:32] != pc.user || hdr[95:48] != pc.addr ||
-        hdr[5] != 1'b0) begin
+        hdr[5] != 1'b0 ||
+        hdr[127:96] != (hdr[1:0] == 2'd0 ? {24'd0, PORT_WEIGHT[8*pc.port+:8]} : 32'd0)) begin
       $error("source %0d piece %0d: header %h, expected class %0d addr %h user %h", s, k, hdr,
              pc.cls, pc.addr, pc.user);
       errors++;
