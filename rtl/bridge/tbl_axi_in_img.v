@@ -25,6 +25,7 @@ module tbl_axi_in_img (
     input wire pa_read,
     input wire [1:0] pa_class,
     input wire [1:0] pa_port,
+    input wire [7:0] pa_weight,
     input wire [7:0] pa_die,
     input wire [39:0] pa_blk,
     input wire [3:0] pa_start,
@@ -39,6 +40,7 @@ module tbl_axi_in_img (
     output wire bq_read,
     output wire [1:0] bq_class,
     output wire [1:0] bq_port,
+    output wire [7:0] bq_weight,
     output wire [7:0] bq_die,
     output wire [39:0] bq_blk,
     output wire [3:0] bq_start,
@@ -81,6 +83,7 @@ module tbl_axi_in_img (
   reg sb_read_q;
   reg [1:0] sb_class_q;
   reg [1:0] sb_port_q;
+  reg [7:0] sb_weight_q;
   reg [7:0] sb_die_q;
   reg [39:0] sb_blk_q;
   reg [3:0] sb_start_q;
@@ -134,6 +137,7 @@ module tbl_axi_in_img (
     sb_read_q <= pa_read;
     sb_class_q <= pa_class;
     sb_port_q <= pa_port;
+    sb_weight_q <= pa_weight;
     sb_die_q <= pa_die;
     sb_blk_q <= pa_blk;
     sb_start_q <= pa_start;
@@ -238,6 +242,7 @@ module tbl_axi_in_img (
   assign bq_read = sb_read_q;
   assign bq_class = sb_class_q;
   assign bq_port = sb_port_q;
+  assign bq_weight = sb_weight_q;
   assign bq_die = sb_die_q;
   assign bq_blk = sb_blk_q;
   assign bq_start = sb_start_q;

@@ -54,6 +54,7 @@ module tbl_axi_in_req #(
     output wire pa_read,
     output wire [1:0] pa_class,
     output wire [1:0] pa_port,
+    output wire [7:0] pa_weight,
     output wire [7:0] pa_die,
     output wire [39:0] pa_blk,
     output wire [3:0] pa_start,
@@ -155,6 +156,7 @@ module tbl_axi_in_req #(
   reg [3:0] hd_spos[0:7];
   reg [4:0] hd_epos[0:7];
   reg [1:0] hd_port[0:7];
+  reg [7:0] hd_weight[0:7];
   reg [7:0] hd_die[0:7];
   reg [39:0] hd_blk[0:7];
   reg [9:0] hd_tag[0:7];
@@ -182,6 +184,7 @@ module tbl_axi_in_req #(
       hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
       hd_pool[k] = hd[TBL_H_POOL];
       hd_port[k] = hd[TBL_H_PORT_LSB+:2];
+      hd_weight[k] = hd[TBL_H_WEIGHT_LSB+:8];
       hd_die[k] = hd[TBL_H_SRC_DIE_LSB+:8];
       hd_blk[k] = hd[TBL_H_ADDR_LSB+8+:40];
       hd_tag[k] = hd[TBL_H_TAG_LSB+:10];
@@ -234,7 +237,7 @@ module tbl_axi_in_req #(
   // Join or open with the first header
   wire [1:0] pa_s1 = hd_slot[pa_i1];
   wire pa_tc1 = tc_valid && (tc_slot == pa_s1);
-  wire pa_res1 = rq_class_ok[pr_vc_q] && (hd_read[pa_i1] ? rq_idx_ok_rd : rq_idx_ok_wr);
+  wire pa_res1 = hd_read[pa_i1] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
   wire pa_m1 = hd_join[pa_i1] && !pa_tc1;
   wire pa_blk1 = hd_partial[pa_i1] && pa_cs_any;
   wire pa_new1 = pa_h1 && !hd_skip[pa_i1] && !pa_m1 && !pa_blk1;
@@ -247,7 +250,7 @@ module tbl_axi_in_req #(
   wire [1:0] pa_s2 = hd_slot[pa_i2];
   wire pa_same_slot = (pa_s2 == pa_s1);
   wire pa_tc2 = tc_valid && (tc_slot == pa_s2);
-  wire pa_res2 = rq_class_ok[pr_vc_q] && (hd_read[pa_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
+  wire pa_res2 = hd_read[pa_i2] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
   wire pa_same12 = hd_cont[pa_i1];
   wire pa_m2_old = pa_m1 && pa_same12 && (bs_nmsg[5*pa_s1+:5] + 5'd1 != MAX_MSGS[4:0]);
   wire pa_m2_new = pa_open1 && pa_same12;
@@ -600,6 +603,7 @@ module tbl_axi_in_req #(
       .op_read    (hd_read[pa_io]),
       .op_partial (hd_partial[pa_io]),
       .op_port    (hd_port[pa_io]),
+      .op_weight  (hd_weight[pa_io]),
       .op_die     (hd_die[pa_io]),
       .op_blk     (hd_blk[pa_io]),
       .op_start   (hd_spos[pa_io]),
@@ -622,6 +626,7 @@ module tbl_axi_in_req #(
       .cl_read    (pa_read),
       .cl_class   (pa_class),
       .cl_port    (pa_port),
+      .cl_weight  (pa_weight),
       .cl_die     (pa_die),
       .cl_blk     (pa_blk),
       .cl_start   (pa_start),
