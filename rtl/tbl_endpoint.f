@@ -36,6 +36,8 @@ rtl/bridge/tbl_axi_in_fetch.v
 rtl/bridge/tbl_axi_in_open.v
 rtl/bridge/tbl_axi_in_req.v
 rtl/bridge/tbl_axi_in_img.v
+rtl/bridge/tbl_axi_in_rdarb.v
+rtl/bridge/tbl_axi_in_rdq.v
 rtl/bridge/tbl_axi_in_issue.v
 rtl/bridge/tbl_axi_in_txn.v
 rtl/bridge/tbl_axi_in_rsp.v

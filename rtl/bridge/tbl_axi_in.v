@@ -79,7 +79,6 @@ module tbl_axi_in (
   wire [5:0] fr_add1;
   wire [3:0] rq_class_ok;
   wire rq_idx_ok_wr;
-  wire rq_idx_ok_rd;
   wire rq_open_valid;
   wire [1:0] rq_open_class;
   wire rq_open_read;
@@ -111,6 +110,7 @@ module tbl_axi_in (
   wire pa_read;
   wire [1:0] pa_class;
   wire [1:0] pa_port;
+  wire [7:0] pa_weight;
   wire [7:0] pa_die;
   wire [39:0] pa_blk;
   wire [3:0] pa_start;
@@ -122,6 +122,7 @@ module tbl_axi_in (
   wire bq_read;
   wire [1:0] bq_class;
   wire [1:0] bq_port;
+  wire [7:0] bq_weight;
   wire [7:0] bq_die;
   wire [39:0] bq_blk;
   wire [3:0] bq_start;
@@ -166,6 +167,19 @@ module tbl_axi_in (
   wire [7:0] rt_idx0;
   wire [7:0] rt_idx1;
   wire rt_two;
+  wire eq_room;
+  wire [3:0] rd_class_ok;
+  wire rd_ok;
+  wire is_want;
+  wire [1:0] is_port;
+  wire [1:0] is_class;
+  wire is_two;
+  wire [7:0] is_die;
+  wire [39:0] is_blk;
+  wire [3:0] is_start;
+  wire [4:0] is_nmsg;
+  wire [303:0] is_msgs;
+  wire is_take;
 
   tbl_axi_in_fetch #(
       .DEC_W(DEC_W)
@@ -226,7 +240,7 @@ module tbl_axi_in (
       .fr_add1      (fr_add1),
       .rq_class_ok  (rq_class_ok),
       .rq_idx_ok_wr (rq_idx_ok_wr),
-      .rq_idx_ok_rd (rq_idx_ok_rd),
+      .rq_idx_ok_rd (eq_room),
       .rq_open_valid(rq_open_valid),
       .rq_open_class(rq_open_class),
       .rq_open_read (rq_open_read),
@@ -257,6 +271,7 @@ module tbl_axi_in (
       .pa_read      (pa_read),
       .pa_class     (pa_class),
       .pa_port      (pa_port),
+      .pa_weight    (pa_weight),
       .pa_die       (pa_die),
       .pa_blk       (pa_blk),
       .pa_start     (pa_start),
@@ -290,6 +305,7 @@ module tbl_axi_in (
       .pa_read(pa_read),
       .pa_class(pa_class),
       .pa_port(pa_port),
+      .pa_weight(pa_weight),
       .pa_die(pa_die),
       .pa_blk(pa_blk),
       .pa_start(pa_start),
@@ -304,6 +320,7 @@ module tbl_axi_in (
       .bq_read(bq_read),
       .bq_class(bq_class),
       .bq_port(bq_port),
+      .bq_weight(bq_weight),
       .bq_die(bq_die),
       .bq_blk(bq_blk),
       .bq_start(bq_start),
@@ -312,6 +329,34 @@ module tbl_axi_in (
       .bq_msgs(bq_msgs),
       .bq_data(bq_data),
       .bq_strb(bq_strb)
+  );
+
+  tbl_axi_in_rdq u_rdq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lc_flush   (lc_flush),
+      .eq_valid   (bq_valid && bq_read),
+      .eq_port    (bq_port),
+      .eq_class   (bq_class),
+      .eq_weight  (bq_weight),
+      .eq_die     (bq_die),
+      .eq_blk     (bq_blk),
+      .eq_start   (bq_start),
+      .eq_end     (bq_end),
+      .eq_nmsg    (bq_nmsg),
+      .eq_msgs    (bq_msgs),
+      .eq_room    (eq_room),
+      .is_class_ok(rd_class_ok),
+      .is_want    (is_want),
+      .is_port    (is_port),
+      .is_class   (is_class),
+      .is_two     (is_two),
+      .is_die     (is_die),
+      .is_blk     (is_blk),
+      .is_start   (is_start),
+      .is_nmsg    (is_nmsg),
+      .is_msgs    (is_msgs),
+      .is_take    (is_take)
   );
 
   tbl_axi_in_issue u_issue (
@@ -332,6 +377,17 @@ module tbl_axi_in (
       .bq_msgs      (bq_msgs),
       .bq_data      (bq_data),
       .bq_strb      (bq_strb),
+      .is_want      (is_want),
+      .is_port      (is_port),
+      .is_class     (is_class),
+      .is_two       (is_two),
+      .is_die       (is_die),
+      .is_blk       (is_blk),
+      .is_start     (is_start),
+      .is_nmsg      (is_nmsg),
+      .is_msgs      (is_msgs),
+      .is_ok        (rd_ok),
+      .is_take      (is_take),
       .fl_head0     (fl_head0),
       .fl_head1     (fl_head1),
       .al_valid     (al_valid),
@@ -386,7 +442,11 @@ module tbl_axi_in (
       .rq_abort2_read (rq_abort2_read),
       .rq_class_ok    (rq_class_ok),
       .rq_idx_ok_wr   (rq_idx_ok_wr),
-      .rq_idx_ok_rd   (rq_idx_ok_rd),
+      .rd_want        (is_want),
+      .rd_class       (is_class),
+      .rd_two         (is_two),
+      .rd_class_ok    (rd_class_ok),
+      .rd_ok          (rd_ok),
       .al_valid       (al_valid),
       .al_read        (al_read),
       .al_two         (al_two),
@@ -437,7 +497,7 @@ module tbl_axi_in (
       .lc_flush     (lc_flush),
       .cfg_die_id   (cfg_die_id),
       .dw_valid     (dw_valid),
-      .dw_pend      (bq_pend),
+      .dw_pend      (bq_pend || is_want),
       .dw_bank      (fl_head_bank),
       .dw_bank_after(fl_bank_after),
       .dw_idx       (dw_idx),

@@ -18,6 +18,17 @@ module tbl_axi_in_issue (
     input wire [303:0] bq_msgs,
     input wire [2047:0] bq_data,
     input wire [255:0] bq_strb,
+    input wire is_want,
+    input wire [1:0] is_port,
+    input wire [1:0] is_class,
+    input wire is_two,
+    input wire [7:0] is_die,
+    input wire [39:0] is_blk,
+    input wire [3:0] is_start,
+    input wire [4:0] is_nmsg,
+    input wire [303:0] is_msgs,
+    input wire is_ok,
+    output wire is_take,
     input wire [7:0] fl_head0,
     input wire [7:0] fl_head1,
     output wire al_valid,
@@ -66,7 +77,7 @@ module tbl_axi_in_issue (
   localparam [2:0] BEAT_SIZE = 3'd7;
 
   // Count beats of the burst
-  wire iq_two = !bq_start[3] && (bq_end > 5'd8);
+  wire iq_wr_two = !bq_start[3] && (bq_end > 5'd8);
   wire iq_first_beat = bq_start[3];
 
   // Hold queued bursts
@@ -91,8 +102,23 @@ module tbl_axi_in_issue (
   reg dq_wr_q;
   reg [1:0] dq_cnt_q;
 
-  wire iq_push = bq_valid && (iq_cnt_q != DEPTH[2:0]) && (bq_read || (dq_cnt_q != DATA_DEPTH[1:0])) &&
-      !lc_flush;
+  // Take writes as they close, and reads from the read queues in other cycles. A read leaves
+  // room for the burst closing now and the one the parser may close in this cycle.
+  wire iq_wr_push = bq_valid && !bq_read && (iq_cnt_q != DEPTH[2:0]) &&
+      (dq_cnt_q != DATA_DEPTH[1:0]) && !lc_flush;
+  wire iq_rd_room = ({1'b0, iq_cnt_q} + {3'd0, bq_valid} + 4'd2) <= DEPTH[3:0];
+  assign is_take = is_want && is_ok && iq_rd_room && !(bq_valid && !bq_read) && !lc_flush;
+  wire iq_push = iq_wr_push || is_take;
+
+  // Select the pushed burst
+  wire iq_two = is_take ? is_two : iq_wr_two;
+  wire [1:0] iq_port = is_take ? is_port : bq_port;
+  wire [1:0] iq_class = is_take ? is_class : bq_class;
+  wire [7:0] iq_die = is_take ? is_die : bq_die;
+  wire [39:0] iq_blk = is_take ? is_blk : bq_blk;
+  wire [3:0] iq_start = is_take ? is_start : bq_start;
+  wire [4:0] iq_nmsg = is_take ? is_nmsg : bq_nmsg;
+  wire [303:0] iq_msgs = is_take ? is_msgs : bq_msgs;
   wire iq_has = (iq_cnt_q != 3'd0);
   wire iq_hd_read = iq_read_q[iq_rd_q];
   wire iq_hd_two = iq_two_q[iq_rd_q];
@@ -115,7 +141,7 @@ module tbl_axi_in_issue (
   assign bq_free_data = DATA_DEPTH[1:0] - dq_cnt_q;
 
   // Pop write data with its entry, also when the entry is dropped
-  wire dq_push = iq_push && !bq_read;
+  wire dq_push = iq_wr_push;
   wire dq_pop = iq_pop && !iq_hd_read;
 
   always @(posedge clk or negedge rst_n) begin
@@ -132,9 +158,9 @@ module tbl_axi_in_issue (
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_data_q[dq_wr_q] <= iq_two ? bq_data :
+      dq_data_q[dq_wr_q] <= iq_wr_two ? bq_data :
           {bq_data[2047:1024], iq_first_beat ? bq_data[2047:1024] : bq_data[1023:0]};
-      dq_strb_q[dq_wr_q] <= iq_two ? bq_strb :
+      dq_strb_q[dq_wr_q] <= iq_wr_two ? bq_strb :
           {bq_strb[255:128], iq_first_beat ? bq_strb[255:128] : bq_strb[127:0]};
     end
   end
@@ -179,9 +205,9 @@ module tbl_axi_in_issue (
   // Store entry payload
   always @(posedge clk) begin
     if (iq_push) begin
-      iq_read_q[iq_wr_q] <= bq_read;
-      iq_id_q[iq_wr_q]   <= {bq_port, bq_class};
-      iq_addr_q[iq_wr_q] <= {bq_blk, bq_start, 4'd0};
+      iq_read_q[iq_wr_q] <= is_take;
+      iq_id_q[iq_wr_q]   <= {iq_port, iq_class};
+      iq_addr_q[iq_wr_q] <= {iq_blk, iq_start, 4'd0};
       iq_two_q[iq_wr_q]  <= iq_two;
       iq_idx0_q[iq_wr_q] <= fl_head0;
       iq_idx1_q[iq_wr_q] <= fl_head1;
@@ -190,12 +216,12 @@ module tbl_axi_in_issue (
 
   // Allocate and describe at push
   assign al_valid = iq_push;
-  assign al_read = bq_read;
-  assign al_two = bq_read && iq_two;
-  assign al_class = bq_class;
+  assign al_read = is_take;
+  assign al_two = is_take && is_two;
+  assign al_class = iq_class;
   assign dw_valid = iq_push;
   assign dw_idx = fl_head0;
-  assign dw_data = {bq_read, bq_port, bq_die, bq_blk, bq_start, bq_nmsg, iq_two, bq_msgs};
+  assign dw_data = {is_take, iq_port, iq_die, iq_blk, iq_start, iq_nmsg, iq_two, iq_msgs};
 
   // Append at the address handshake
   assign ap_valid = iq_aw_fire || iq_ar_fire;

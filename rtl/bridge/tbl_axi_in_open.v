@@ -26,6 +26,7 @@ module tbl_axi_in_open (
     input wire op_read,
     input wire op_partial,
     input wire [1:0] op_port,
+    input wire [7:0] op_weight,
     input wire [7:0] op_die,
     input wire [39:0] op_blk,
     input wire [3:0] op_start,
@@ -48,6 +49,7 @@ module tbl_axi_in_open (
     output wire cl_read,
     output wire [1:0] cl_class,
     output wire [1:0] cl_port,
+    output wire [7:0] cl_weight,
     output wire [7:0] cl_die,
     output wire [39:0] cl_blk,
     output wire [3:0] cl_start,
@@ -73,6 +75,7 @@ module tbl_axi_in_open (
   reg [NSLOT-1:0] bu_read_q;
   reg [NSLOT-1:0] bu_partial_q;
   reg [1:0] bu_port_q[0:NSLOT-1];
+  reg [7:0] bu_weight_q[0:NSLOT-1];
   reg [7:0] bu_die_q[0:NSLOT-1];
   reg [39:0] bu_blk_q[0:NSLOT-1];
   reg [3:0] bu_start_q[0:NSLOT-1];
@@ -187,6 +190,7 @@ module tbl_axi_in_open (
         bu_read_q[w] <= op_read;
         bu_partial_q[w] <= op_partial;
         bu_port_q[w] <= op_port;
+        bu_weight_q[w] <= op_weight;
         bu_die_q[w] <= op_die;
         bu_blk_q[w] <= op_blk;
         bu_start_q[w] <= op_start;
@@ -201,7 +205,7 @@ module tbl_axi_in_open (
     end
   end
 
-  // Sum the reservations of every open burst, returned on a flush
+  // Sum the reservations of every open write burst, returned on a flush
   reg [11:0] ab_cls_sum;
   reg [15:0] ab_rows_sum;
   integer x;
@@ -209,10 +213,9 @@ module tbl_axi_in_open (
     ab_cls_sum  = 12'd0;
     ab_rows_sum = 16'd0;
     for (x = 0; x < NSLOT; x = x + 1) begin
-      if (bu_open_q[x]) begin
-        ab_cls_sum[3*bu_class_q[x]+:3] = ab_cls_sum[3*bu_class_q[x]+:3] + 3'd1;
-        ab_rows_sum[4*bu_class_q[x]+:4] = ab_rows_sum[4*bu_class_q[x]+:4] +
-            (bu_read_q[x] ? 4'd2 : 4'd1);
+      if (bu_open_q[x] && !bu_read_q[x]) begin
+        ab_cls_sum[3*bu_class_q[x]+:3]  = ab_cls_sum[3*bu_class_q[x]+:3] + 3'd1;
+        ab_rows_sum[4*bu_class_q[x]+:4] = ab_rows_sum[4*bu_class_q[x]+:4] + 4'd1;
       end
     end
   end
@@ -225,6 +228,7 @@ module tbl_axi_in_open (
   assign cl_read = bu_read_q[cl_slot];
   assign cl_class = bu_class_q[cl_slot];
   assign cl_port = bu_port_q[cl_slot];
+  assign cl_weight = bu_weight_q[cl_slot];
   assign cl_die = bu_die_q[cl_slot];
   assign cl_blk = bu_blk_q[cl_slot];
   assign cl_start = bu_start_q[cl_slot];

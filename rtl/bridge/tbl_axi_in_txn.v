@@ -15,7 +15,11 @@ module tbl_axi_in_txn (
     input wire rq_abort2_read,
     output wire [3:0] rq_class_ok,
     output wire rq_idx_ok_wr,
-    output wire rq_idx_ok_rd,
+    input wire rd_want,
+    input wire [1:0] rd_class,
+    input wire rd_two,
+    output wire [3:0] rd_class_ok,
+    output wire rd_ok,
     input wire al_valid,
     input wire al_read,
     input wire al_two,
@@ -89,26 +93,27 @@ module tbl_axi_in_txn (
   wire rt_2 = rt_valid ? rt_two : it_two;
   assign it_grant = it_req && !rt_valid;
 
-  // Register each open, and count it against the limits until it reaches the counters
+  // Register each write open, and count it against the limits until it reaches the counters.
+  // Reads reserve nothing until the read queues issue them.
   reg op_valid_q;
-  reg op_read_q;
   reg [1:0] op_class_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
-      op_read_q  <= 1'b0;
       op_class_q <= 2'd0;
     end else begin
-      op_valid_q <= rq_open_valid;
-      op_read_q  <= rq_open_read;
+      op_valid_q <= rq_open_valid && !rq_open_read;
       op_class_q <= rq_open_class;
     end
   end
 
   wire [8:0] fl_avail = fl_cnt_q - fl_resv_q;
-  wire [1:0] op_resv = op_valid_q ? (op_read_q ? 2'd2 : 2'd1) : 2'd0;
-  assign rq_idx_ok_wr = (fl_avail > {7'd0, op_resv});
-  assign rq_idx_ok_rd = (fl_avail > {7'd0, op_resv} + 9'd1);
+  wire [1:0] op_resv = {1'b0, op_valid_q};
+
+  // Count a wanted read against the write opens of this cycle, so both may go ahead
+  wire [1:0] rd_need = rd_want ? 2'd2 : 2'd0;
+  wire [1:0] rd_rows = rd_two ? 2'd2 : 2'd1;
+  assign rq_idx_ok_wr = (fl_avail > {7'd0, op_resv} + {7'd0, rd_need});
   assign fl_head0 = fl_mem_q[fl_rd_q];
   assign fl_head1 = fl_mem_q[fl_rd_q+8'd1];
 
@@ -119,25 +124,35 @@ module tbl_axi_in_txn (
     else cfg_limit_q <= cfg_class_limit;
   end
 
+  wire [3:0] rd_class_fit;
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_ok
       wire op_here = op_valid_q && (op_class_q == g[1:0]);
+      wire rd_here = rd_want && (rd_class == g[1:0]);
+      wire [9:0] cl_cnt_now = {1'b0, cl_cnt_q[g]} + {9'd0, op_here};
+      wire [9:0] cl_row_now = {1'b0, cl_row_q[g]} + {9'd0, op_here};
+      wire [9:0] cl_limit = {1'b0, cfg_limit_q[9*g+:9]};
       // Keep a quarter of the staging rows from any one class, so a class whose responses
       // stall leaves rows to the others whatever its limit
-      assign rq_class_ok[g] = (({1'b0, cl_cnt_q[g]} + {9'd0, op_here}) <
-          {1'b0, cfg_limit_q[9*g+:9]}) && (({1'b0, cl_row_q[g]} + {8'd0, op_here ? op_resv : 2'd0} +
-          10'd2) <= TBL_IN_CLASS_ROWS[9:0]);
+      assign rq_class_ok[g] = (cl_cnt_now + {9'd0, rd_here} < cl_limit) &&
+          (cl_row_now + (rd_here ? 10'd2 : 10'd0) + 10'd1 <= TBL_IN_CLASS_ROWS[9:0]);
+      assign rd_class_fit[g] = (cl_cnt_now < cl_limit) &&
+          (cl_row_now + {8'd0, rd_rows} <= TBL_IN_CLASS_ROWS[9:0]);
+      assign rd_class_ok[g] = (cl_cnt_now < cl_limit) &&
+          (cl_row_now + 10'd2 <= TBL_IN_CLASS_ROWS[9:0]) && (fl_avail >= {7'd0, op_resv} + 9'd2);
     end
   endgenerate
+
+  assign rd_ok = (fl_avail >= {7'd0, op_resv} + {7'd0, rd_rows}) && rd_class_fit[rd_class];
 
   wire [8:0] fl_take = al_valid ? (al_two ? 9'd2 : 9'd1) : 9'd0;
   wire [8:0] fl_give = rt_any ? (rt_2 ? 9'd2 : 9'd1) : 9'd0;
   wire [8:0] fl_resv_add = {7'd0, op_resv};
-  wire [8:0] fl_resv_sub = (al_valid ? (al_read ? 9'd2 : 9'd1) : 9'd0) +
+  wire ab2_write = rq_abort2_valid && !rq_abort2_read;
+  wire [8:0] fl_resv_sub = {8'd0, al_valid && !al_read} +
       {5'd0, rq_abort_rows[3:0]} + {5'd0, rq_abort_rows[7:4]} + {5'd0, rq_abort_rows[11:8]} +
-      {5'd0, rq_abort_rows[15:12]} +
-      (rq_abort2_valid ? (rq_abort2_read ? 9'd2 : 9'd1) : 9'd0);
+      {5'd0, rq_abort_rows[15:12]} + {8'd0, ab2_write};
 
   // Keep the bank of the next free index in a flop, since the descriptor read steers around it
   reg [1:0] fl_bank_q;
@@ -192,15 +207,16 @@ module tbl_axi_in_txn (
       fl_cnt_q  <= fl_cnt_q + fl_give - fl_take;
       fl_resv_q <= fl_resv_q + fl_resv_add - fl_resv_sub;
       for (i = 0; i < 4; i = i + 1) begin
-        cl_cnt_q[i] <= cl_cnt_q[i] + {8'd0, op_valid_q && (op_class_q == i[1:0])} -
+        cl_cnt_q[i] <= cl_cnt_q[i] + {8'd0, op_valid_q && (op_class_q == i[1:0])} +
+            {8'd0, al_valid && al_read && (al_class == i[1:0])} -
             {6'd0, rq_abort_cls[3*i+:3]} -
-            {8'd0, rq_abort2_valid && (rq_abort2_class == i[1:0])} -
+            {8'd0, ab2_write && (rq_abort2_class == i[1:0])} -
             {8'd0, rt_any && (rt_cls == i[1:0])};
-        cl_row_q[i] <= cl_row_q[i] + ((op_valid_q && (op_class_q == i[1:0])) ? {7'd0, op_resv} : 9'd0) +
+        cl_row_q[i] <= cl_row_q[i] + {8'd0, op_valid_q && (op_class_q == i[1:0])} +
             ((al_valid && (al_class == i[1:0])) ? fl_take : 9'd0) -
-            ((al_valid && (al_class == i[1:0])) ? (al_read ? 9'd2 : 9'd1) : 9'd0) -
+            {8'd0, al_valid && !al_read && (al_class == i[1:0])} -
             {5'd0, rq_abort_rows[4*i+:4]} -
-            ((rq_abort2_valid && (rq_abort2_class == i[1:0])) ? (rq_abort2_read ? 9'd2 : 9'd1) : 9'd0) -
+            {8'd0, ab2_write && (rq_abort2_class == i[1:0])} -
             ((rt_any && (rt_cls == i[1:0])) ? fl_give : 9'd0);
       end
     end

@@ -168,4 +168,10 @@ localparam integer TBL_OB_SLOT_PRE_W = 8 + 1 + 4 + 1 + 1 + 3 + TBL_OB_OPEN_W;
 localparam integer TBL_OB_PRE_W = 8 * TBL_OB_SLOT_PRE_W;
 localparam integer TBL_OB_ROW_W = TBL_OB_PRE_W + 2 + 3 + 4 + 1024;
 
+// Read request header: the requester's weight of its source port
+localparam integer TBL_H_WEIGHT_LSB = 96;
+
+// Inbound read queues: bursts that may wait per source port
+localparam integer TBL_IN_RDQ_PORT = 256;
+
 /* verilator lint_on UNUSEDPARAM */

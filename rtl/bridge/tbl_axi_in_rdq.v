@@ -1,0 +1,265 @@
+// Inbound bridge read queues
+
+module tbl_axi_in_rdq (
+    input wire clk,
+    input wire rst_n,
+    input wire lc_flush,
+    input wire eq_valid,
+    input wire [1:0] eq_port,
+    input wire [1:0] eq_class,
+    input wire [7:0] eq_weight,
+    input wire [7:0] eq_die,
+    input wire [39:0] eq_blk,
+    input wire [3:0] eq_start,
+    input wire [4:0] eq_end,
+    input wire [4:0] eq_nmsg,
+    input wire [303:0] eq_msgs,
+    output wire eq_room,
+    input wire [3:0] is_class_ok,
+    output wire is_want,
+    output wire [1:0] is_port,
+    output wire [1:0] is_class,
+    output wire is_two,
+    output wire [7:0] is_die,
+    output wire [39:0] is_blk,
+    output wire [3:0] is_start,
+    output wire [4:0] is_nmsg,
+    output wire [303:0] is_msgs,
+    input wire is_take
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tbl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NLIST = 16;
+  localparam integer NPORT = 4;
+  localparam integer DEPTH = TBL_IN_RDQ_PORT;
+  localparam integer ENTRY_W = 366;
+  localparam integer ROOM = 8;
+
+  // Hold the head burst of every (port, class) list
+  reg [ENTRY_W-1:0] hd_q[0:NLIST-1];
+  reg [NLIST-1:0] hd_valid_q;
+
+  // Keep the rest of each list in its port's RAM
+  reg [7:0] ls_head_q[0:NLIST-1];
+  reg [7:0] ls_tail_q[0:NLIST-1];
+  reg [8:0] ls_cnt_q[0:NLIST-1];
+  reg [7:0] ls_weight_q[0:NLIST-1];
+
+  // Track the read landing in each port's RAM output
+  reg [NPORT-1:0] ld_valid_q;
+  reg [1:0] ld_class_q[0:NPORT-1];
+  reg [7:0] ld_idx_q[0:NPORT-1];
+
+  wire wn_valid;
+  wire [3:0] wn_list;
+
+  wire [ENTRY_W-1:0] eq_entry = {eq_die, eq_blk, eq_start, eq_end, eq_nmsg, eq_msgs};
+  wire [3:0] eq_list = {eq_port, eq_class};
+
+  // See which lists are landing, empty or backlogged
+  reg [NLIST-1:0] ls_landing;
+  reg [NLIST-1:0] ls_in_ram;
+  integer l;
+  always @* begin
+    for (l = 0; l < NLIST; l = l + 1) begin
+      ls_landing[l] = ld_valid_q[l/4] && (ld_class_q[l/4] == l[1:0]);
+      ls_in_ram[l]  = (ls_cnt_q[l] != 9'd0);
+    end
+  end
+
+  wire [NLIST-1:0] ls_avail = hd_valid_q | ls_landing;
+  wire [NLIST-1:0] ls_backlog = ls_avail | ls_in_ram;
+
+  // Place a burst in an empty list straight into its head
+  wire eq_bypass = eq_valid && !ls_backlog[eq_list];
+
+  // ---------------------------------------------------------------------------
+  // Port banks
+  // ---------------------------------------------------------------------------
+
+  wire [NPORT-1:0] bk_write;
+  wire [NPORT-1:0] bk_read;
+  wire [NPORT-1:0] bk_count;
+  wire [2*NPORT-1:0] bk_class;
+  wire [8*NPORT-1:0] bk_addr;
+  wire [8*NPORT-1:0] bk_free_head;
+  wire [8*NPORT-1:0] bk_next;
+  wire [NPORT-1:0] bk_room;
+  wire [ENTRY_W*NPORT-1:0] bk_rdata;
+
+  genvar g;
+  generate
+    for (g = 0; g < NPORT; g = g + 1) begin : g_port
+      reg [7:0] fr_mem_q[0:DEPTH-1];
+      reg [7:0] fr_rd_q;
+      reg [7:0] fr_wr_q;
+      reg [8:0] fr_cnt_q;
+      reg [7:0] nx_q[0:DEPTH-1];
+
+      localparam integer LIST_BASE = g * 4;
+
+      // Refill the wanted list as it is taken, else the first empty head
+      wire sp_here = wn_valid && (wn_list[3:2] == g[1:0]) && ls_in_ram[wn_list];
+      reg nd_any;
+      reg [1:0] nd_class;
+      integer c;
+      always @* begin
+        nd_any   = 1'b0;
+        nd_class = 2'd0;
+        for (c = 3; c >= 0; c = c - 1) begin
+          if (!ls_avail[LIST_BASE+c] && ls_in_ram[LIST_BASE+c]) begin
+            nd_any   = 1'b1;
+            nd_class = c[1:0];
+          end
+        end
+      end
+
+      // Write first, since an enqueue cannot wait
+      assign bk_write[g] = eq_valid && !eq_bypass && (eq_port == g[1:0]);
+      assign bk_read[g] = !bk_write[g] && (sp_here || nd_any);
+      assign bk_class[2*g+:2] = sp_here ? wn_list[1:0] : nd_class;
+      assign bk_count[g] = bk_read[g] && (!sp_here || is_take);
+      assign bk_free_head[8*g+:8] = fr_mem_q[fr_rd_q];
+      assign bk_addr[8*g+:8] = bk_write[g] ? fr_mem_q[fr_rd_q] :
+          ls_head_q[{g[1:0], bk_class[2*g+:2]}];
+      assign bk_next[8*g+:8] = nx_q[ls_head_q[{g[1:0], bk_class[2*g+:2]}]];
+      assign bk_room[g] = (fr_cnt_q >= ROOM[8:0]);
+
+      tbl_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(ENTRY_W),
+          .AW   (8)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bk_write[g] || bk_read[g]),
+          .we   (bk_write[g]),
+          .addr (bk_addr[8*g+:8]),
+          .wdata(eq_entry),
+          .rdata(bk_rdata[ENTRY_W*g+:ENTRY_W])
+      );
+
+      // Free an entry once its burst has landed in the head
+      integer i;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (i = 0; i < DEPTH; i = i + 1) fr_mem_q[i] <= i[7:0];
+          fr_rd_q  <= 8'd0;
+          fr_wr_q  <= 8'd0;
+          fr_cnt_q <= DEPTH[8:0];
+        end else if (lc_flush) begin
+          for (i = 0; i < DEPTH; i = i + 1) fr_mem_q[i] <= i[7:0];
+          fr_rd_q  <= 8'd0;
+          fr_wr_q  <= 8'd0;
+          fr_cnt_q <= DEPTH[8:0];
+        end else begin
+          if (ld_valid_q[g]) fr_mem_q[fr_wr_q] <= ld_idx_q[g];
+          if (ld_valid_q[g]) fr_wr_q <= fr_wr_q + 8'd1;
+          if (bk_write[g]) fr_rd_q <= fr_rd_q + 8'd1;
+          fr_cnt_q <= fr_cnt_q + {8'd0, ld_valid_q[g]} - {8'd0, bk_write[g]};
+        end
+      end
+
+      // Link the new entry behind its list's tail
+      always @(posedge clk) begin
+        if (bk_write[g] && ls_in_ram[eq_list]) nx_q[ls_tail_q[eq_list]] <= fr_mem_q[fr_rd_q];
+      end
+    end
+  endgenerate
+
+  assign eq_room = &bk_room;
+
+  // ---------------------------------------------------------------------------
+  // List state
+  // ---------------------------------------------------------------------------
+
+  wire [3:0] wn_take_list = wn_list;
+  wire wn_taken = wn_valid && is_take;
+
+  integer p;
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_valid_q <= {NLIST{1'b0}};
+      ld_valid_q <= {NPORT{1'b0}};
+      for (k = 0; k < NLIST; k = k + 1) ls_cnt_q[k] <= 9'd0;
+    end else if (lc_flush) begin
+      hd_valid_q <= {NLIST{1'b0}};
+      ld_valid_q <= {NPORT{1'b0}};
+      for (k = 0; k < NLIST; k = k + 1) ls_cnt_q[k] <= 9'd0;
+    end else begin
+      ld_valid_q <= bk_count;
+      for (k = 0; k < NLIST; k = k + 1) begin
+        if ((eq_bypass && (eq_list == k[3:0])) || ls_landing[k]) hd_valid_q[k] <= 1'b1;
+        else if (wn_taken && (wn_take_list == k[3:0])) hd_valid_q[k] <= 1'b0;
+        if (bk_write[k/4] && (eq_list == k[3:0])) ls_cnt_q[k] <= ls_cnt_q[k] + 9'd1;
+        else if (bk_count[k/4] && (bk_class[2*(k/4)+:2] == k[1:0]))
+          ls_cnt_q[k] <= ls_cnt_q[k] - 9'd1;
+      end
+    end
+  end
+
+  // Keep list pointers and heads without reset, since counts and valid bits guard them
+  always @(posedge clk) begin
+    for (p = 0; p < NPORT; p = p + 1) begin
+      ld_class_q[p] <= bk_class[2*p+:2];
+      ld_idx_q[p]   <= bk_addr[8*p+:8];
+    end
+    for (k = 0; k < NLIST; k = k + 1) begin
+      if (eq_bypass && (eq_list == k[3:0])) hd_q[k] <= eq_entry;
+      else if (ls_landing[k]) hd_q[k] <= bk_rdata[ENTRY_W*(k/4)+:ENTRY_W];
+      if (eq_valid && (eq_list == k[3:0])) ls_weight_q[k] <= eq_weight;
+      if (bk_write[k/4] && (eq_list == k[3:0])) begin
+        ls_tail_q[k] <= bk_free_head[8*(k/4)+:8];
+        if (!ls_in_ram[k]) ls_head_q[k] <= bk_free_head[8*(k/4)+:8];
+      end else if (bk_count[k/4] && (bk_class[2*(k/4)+:2] == k[1:0])) begin
+        ls_head_q[k] <= bk_next[8*(k/4)+:8];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weighted pick
+  // ---------------------------------------------------------------------------
+
+  reg [8*NLIST-1:0] ls_weight;
+  reg [ENTRY_W-1:0] hd_entry;
+  always @* begin
+    for (k = 0; k < NLIST; k = k + 1) begin
+      ls_weight[8*k+:8] = ls_weight_q[k];
+    end
+    hd_entry = hd_q[wn_list];
+  end
+
+  // Charge the response slots of the taken burst
+  wire [4:0] wn_end = hd_entry[313:309];
+  wire [3:0] wn_start = hd_entry[317:314];
+  wire [4:0] wn_cost = wn_end - {1'b0, wn_start};
+
+  tbl_axi_in_rdarb u_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lc_flush  (lc_flush),
+      .ls_avail  (ls_avail),
+      .ls_backlog(ls_backlog),
+      .ls_weight (ls_weight),
+      .cl_ok     (is_class_ok),
+      .wn_valid  (wn_valid),
+      .wn_list   (wn_list),
+      .wn_take   (wn_taken),
+      .wn_cost   (wn_cost)
+  );
+
+  assign is_want  = wn_valid;
+  assign is_port  = wn_list[3:2];
+  assign is_class = wn_list[1:0];
+  assign is_two   = !wn_start[3] && (wn_end > 5'd8);
+  assign is_die   = hd_entry[365:358];
+  assign is_blk   = hd_entry[357:318];
+  assign is_start = wn_start;
+  assign is_nmsg  = hd_entry[308:304];
+  assign is_msgs  = hd_entry[303:0];
+
+endmodule
