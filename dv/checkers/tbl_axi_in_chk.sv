@@ -59,7 +59,12 @@ module tbl_axi_in_chk (
     input logic [7:0] fl_head,
     input logic [3:0] bu_open,
     input logic [15:0] bu_key,
-    input logic [35:0] cl_rows
+    input logic [35:0] cl_rows,
+    input logic [35:0] rq_free,
+    input logic [3:0] rq_write,
+    input logic rq_take,
+    input logic rq_want,
+    input logic rq_head
 );
 
   localparam int MAX_OUTSTANDING = 256;
@@ -302,9 +307,18 @@ module tbl_axi_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n) keys_unique(bu_open, bu_key))
   else $error("two open bursts of one source port and class");
 
+  a_read_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_take |-> rq_want && rq_head && !lc_flush)
+  else $error("read queues: a read issued without a wanted head");
+
   genvar q;
   generate
     for (q = 0; q < 4; q++) begin : g_pf
+      a_read_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(rq_free[9*q+:9]) <= 256 && (rq_write[q] -> rq_free[9*q+:9] != 9'd0))
+      else $error("read queue of port %0d: %0d free entries", q, rq_free[9*q+:9]);
+
       a_class_rows :
       assert property (@(posedge clk) disable iff (!rst_n) int'(cl_rows[9*q+:9]) <= CLASS_ROWS)
       else $error("class %0d holds %0d staging rows", q, cl_rows[9*q+:9]);
@@ -412,5 +426,15 @@ bind tbl_axi_in tbl_axi_in_chk u_chk (
       u_req.u_open.bu_port_q[0],
       u_req.u_open.bu_class_q[0]
     }),
-    .cl_rows({u_txn.cl_row_q[3], u_txn.cl_row_q[2], u_txn.cl_row_q[1], u_txn.cl_row_q[0]})
+    .cl_rows({u_txn.cl_row_q[3], u_txn.cl_row_q[2], u_txn.cl_row_q[1], u_txn.cl_row_q[0]}),
+    .rq_free({
+      u_rdq.g_port[3].fr_cnt_q,
+      u_rdq.g_port[2].fr_cnt_q,
+      u_rdq.g_port[1].fr_cnt_q,
+      u_rdq.g_port[0].fr_cnt_q
+    }),
+    .rq_write(u_rdq.bk_write),
+    .rq_take(is_take),
+    .rq_want(is_want),
+    .rq_head(u_rdq.hd_valid_q[u_rdq.wn_list])
 );

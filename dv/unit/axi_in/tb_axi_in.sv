@@ -107,6 +107,9 @@ module tb_axi_in;
   int hbm_slow_class = -1;
   int hbm_slow_lat = 0;
   bit [3:0] epoch = 4'd0;
+  bit [7:0] hdr_weight[4] = '{1, 1, 1, 1};  // requester's port weights, carried by read headers
+  bit ar_order_on = 1'b0;
+  bit [47:0] ar_expect[16][$];  // read addresses per HBM ID, in request order
 
   // ---------------------------------------------------------------------------
   // Request messages and the expected responses
@@ -136,6 +139,14 @@ module tb_axi_in;
   int n_responses = 0;
   int n_multi_rsp = 0;
   int n_resp_class[4] = '{0, 0, 0, 0};
+
+  // Closed-loop readers of the weighted phase, one new read per answered read
+  localparam int WT_CLASS = 2;
+  bit wt_loop_on = 1'b0;
+  bit wt_meas_on = 1'b0;
+  int wt_due[4] = '{0, 0, 0, 0};
+  int wt_next[4] = '{0, 0, 0, 0};
+  longint wt_bytes[4] = '{0, 0, 0, 0};
 
   // Expected memory of the write regions, per 16 B slot
   bit [127:0] exp_mem[bit [43:0]];
@@ -194,6 +205,7 @@ module tb_axi_in;
     h[46:42] = read ? 5'(nslot) : 5'd0;
     if (err) addr[ERR_BIT] = 1'b1;
     h[95:48] = addr;
+    if (read) h[103:96] = hdr_weight[port];
     nstrb = partial ? ((nslot > 8) ? 2 : 1) : 0;
     if (nstrb == 2) cv_partial2++;
     if (read && nslot == 16) cv_read16++;
@@ -212,6 +224,7 @@ module tb_axi_in;
     e.addr = addr;
     e.ext  = 5'(nslot);
     e.err  = err;
+    if (read && ar_order_on) ar_expect[{port, vc}].push_back(addr);
     if (read) exp_rd[port][vc].push_back(e);
     else exp_wr[port][vc].push_back(e);
     next_tag[vc][port] = read ? {2'b00, 8'(next_tag[vc][port] + 1)} : next_tag[vc][port] + 10'd1;
@@ -507,6 +520,12 @@ module tb_axi_in;
         r_q[m_axi_arid].push_back(q);
         n_ar++;
         if (m_axi_arlen == 8'd1) cv_read2++;
+        if (ar_order_on) begin
+          check(ar_expect[m_axi_arid].size() > 0 && ar_expect[m_axi_arid][0] == m_axi_araddr,
+                $sformatf(
+                "read of ID %0d at %h issued out of request order", m_axi_arid, m_axi_araddr));
+          if (ar_expect[m_axi_arid].size() > 0) void'(ar_expect[m_axi_arid].pop_front());
+        end
         if (m_axi_araddr[35:32] != epoch) n_stale_issue++;
       end
 
@@ -693,6 +712,10 @@ module tb_axi_in;
               check(nmsg == 0 || part[0][1:0] == 2'd3,
                     "a response row with several messages holds one that is not a write response");
               check_response(c, part);
+              if (part[0][1:0] == 2'd2 && c == WT_CLASS) begin
+                if (wt_loop_on) wt_due[part[0][13:12]]++;
+                if (wt_meas_on) wt_bytes[part[0][13:12]] += 16 * longint'(part[0][10:6]);
+              end
               if (nmsg > 0) n_multi_rsp++;
               at += len;
               nmsg++;
@@ -858,6 +881,123 @@ module tb_axi_in;
       check(rsp_rate >= RATE_MIN * rsp_ceiling, $sformatf(
             "%s: %0.3f responses per cycle, below 90%% of %0.1f", what, rsp_rate, rsp_ceiling));
     end
+  endtask
+
+  // Send the next 256 B read of a closed-loop reader
+  task automatic wt_send(input int p);
+    bit [47:0] a;
+    a = region(1'b1, 2'(WT_CLASS), 2'(p));
+    a[19:8] = 12'(wt_next[p]);
+    wt_next[p]++;
+    send_msg(1'b1, 2'(WT_CLASS), 2'(p), a, 16, 1'b0, 1'b0);
+  endtask
+
+  // Run the closed-loop readers for some cycles, tracking the request slots left untaken
+  int wt_backlog_peak = 0;
+  task automatic wt_run(input int ncycles);
+    for (int t = 0; t < ncycles; t++) begin
+      int waiting;
+      @(posedge clk);
+      for (int p = 0; p < 4; p++) begin
+        while (wt_due[p] > 0) begin
+          wt_send(p);
+          wt_due[p]--;
+        end
+      end
+      waiting = link_q.size() + rb_total[WT_CLASS] - rb_head[WT_CLASS];
+      if (waiting > wt_backlog_peak) wt_backlog_peak = waiting;
+    end
+  endtask
+
+  // Saturated 256 B reads of four ports in one class, 256 outstanding per port as with the
+  // requester's tags, with weights 1:1:2:4 carried in their headers
+  task automatic weighted_reads();
+    int wsum;
+    longint total;
+    int done_before[4];
+    $display("tb_axi_in: weighted reads");
+    req_ready_pct = 100;
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    link_half_slots = 16;
+    hdr_weight = '{1, 1, 2, 4};
+    for (int i = 0; i < 16; i++) ar_expect[i].delete();
+    ar_order_on = 1'b1;
+    wt_loop_on  = 1'b1;
+    for (int i = 0; i < 256; i++) for (int p = 0; p < 4; p++) wt_send(p);
+    wt_run(4000);
+    wt_backlog_peak = 0;
+    wt_bytes = '{0, 0, 0, 0};
+    wt_meas_on = 1'b1;
+    wt_run(20000);
+    wt_meas_on = 1'b0;
+
+    // Compare each port's bytes with its share of the weights
+    wsum = 0;
+    total = 0;
+    for (int p = 0; p < 4; p++) begin
+      wsum += int'(hdr_weight[p]);
+      total += wt_bytes[p];
+    end
+    $display(
+        "tb_axi_in:   %0d bytes answered in 20,000 cycles, request slots left untaken %0d at most",
+        total, wt_backlog_peak);
+    for (int p = 0; p < 4; p++) begin
+      real share;
+      real target;
+      share  = (total > 0) ? 100.0 * real'(wt_bytes[p]) / real'(total) : 0.0;
+      target = 100.0 * real'(hdr_weight[p]) / real'(wsum);
+      $display("tb_axi_in:   port %0d weight %0d: %0.2f%% of the bytes, target %0.2f%%", p,
+               hdr_weight[p], share, target);
+      check(share >= 0.97 * target && share <= 1.03 * target, $sformatf(
+            "port %0d got %0.2f%% of the read bytes, target %0.2f%%", p, share, target));
+    end
+    // Every request is taken as it lands, also with about 900 reads waiting
+    check(wt_backlog_peak <= 64, $sformatf(
+          "%0d request slots waited in the receive buffer with reads queued", wt_backlog_peak));
+
+    // Stall the class at HBM with its reads queued, and keep the other classes going
+    $display("tb_axi_in:   class %0d stalled at HBM", WT_CLASS);
+    hbm_slow_class = WT_CLASS;
+    hbm_slow_lat   = 6000;
+    wt_run(1500);
+    for (int c = 0; c < 4; c++) done_before[c] = n_resp_class[c];
+    for (int i = 0; i < 300; i++) begin
+      bit [1:0] vc;
+      bit [1:0] port;
+      vc = 2'($urandom_range(2));
+      if (vc == 2'(WT_CLASS)) vc = 2'd3;
+      port = 2'($urandom());
+      if (i % 2 == 0) begin
+        send_msg(1'b1, vc, port, region(1'b1, vc, port) | 48'(256 * (i + 1)), 16, 1'b0, 1'b0);
+      end else begin
+        send_msg(1'b0, vc, port, region(1'b0, vc, port) | 48'(256 * (i + 1)), 4, 1'b0, 1'b0);
+      end
+      if (i % 10 == 0) wt_run(5);
+    end
+    wt_run(3000);
+    begin
+      int left;
+      left = 0;
+      for (int p = 0; p < 4; p++)
+      for (int c = 0; c < 4; c++)
+      if (c != WT_CLASS) left += exp_wr[p][c].size() + exp_rd[p][c].size();
+      $display("tb_axi_in:   other classes answered %0d %0d %0d, %0d left",
+               n_resp_class[0] - done_before[0], n_resp_class[1] - done_before[1],
+               n_resp_class[3] - done_before[3], left);
+      check(left == 0, $sformatf(
+            "%0d requests of other classes unanswered with class %0d stalled", left, WT_CLASS));
+    end
+    check(n_resp_class[WT_CLASS] == done_before[WT_CLASS], "the stalled class answered");
+    hbm_slow_class = -1;
+    wt_loop_on = 1'b0;
+    drain("weighted reads", 60000);
+    ar_order_on = 1'b0;
+    hdr_weight = '{1, 1, 1, 1};
+    link_half_slots = 16;
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{90, 90, 90, 90};
   endtask
 
   task automatic check_memory(input string what);
@@ -1046,6 +1186,8 @@ module tb_axi_in;
     drain("stalled class", 60000);
     hbm_slow_class = -1;
     check_memory("stalled class");
+
+    weighted_reads();
 
     // Flushes while rows are in flight from the receive buffer
     $display("tb_axi_in: flush under traffic");
