@@ -404,7 +404,7 @@ Inbound bridge
 The inbound bridge (``tbl_axi_in``) drains the request VCs of the receive
 buffer, turns the request messages into HBM bursts and sends one response
 message per request back through the response sources 16 to 19. It is built
-from six units in pipeline order.
+from eight units in pipeline order.
 
 ``tbl_axi_in_fetch`` asks the receive buffer for rows of the request VCs and
 keeps up to four rows per VC in flops, together with a decode of every slot as
@@ -421,9 +421,12 @@ parses, so a turn costs no cycle. ``tbl_axi_in_img`` takes the parser's slot
 positions one cycle later and writes the data and strobe slots into the
 2,048-bit image of their burst.
 
-``tbl_axi_in_issue`` queues up to four closed bursts and drives the AW, W and
-AR channels from the head entry. Write data is queued apart, two bursts deep,
-because reads carry none. ``tbl_axi_in_txn`` gives each burst one
+Closed write bursts enter the issue queue of ``tbl_axi_in_issue`` as they
+close. Closed read bursts wait in the read queues of ``tbl_axi_in_rdq`` (see
+below), and ``tbl_axi_in_rdarb`` picks one of them per cycle by port weight.
+The issue queue holds up to four bursts and drives the AW, W and AR channels
+from its head entry. Write data is queued apart, two bursts deep, because reads
+carry none. ``tbl_axi_in_txn`` gives each burst one
 transaction index (two for a two-beat read), keeps per-class counts against
 ``CLASS_LIMIT``, and links the transactions of each HBM ID and direction into
 a list, so responses are matched in the order each ID was issued. The R and B
@@ -454,13 +457,47 @@ stays open until its source's next header or the timer closes it. At most one
 burst is closed and one opened per cycle, and a header that needs a second one
 waits for the next cycle.
 
-Each burst reserves its transaction index at its opening, and the reservation
-counts against its class at once. A class may hold at most 192 of the 256
-staging rows (``TBL_IN_CLASS_ROWS``), counting two for each read reserved and
+Each write burst reserves its transaction index at its opening, and the
+reservation counts against its class at once. A read burst reserves nothing
+until the read queues issue it. A class may hold at most 192 of the 256
+staging rows (``TBL_IN_CLASS_ROWS``), counting one for each write reserved and
 the rows of its issued transactions, so a class whose responses stall leaves
 64 rows to the others whatever ``CLASS_LIMIT`` says. A flush drops every open
 burst and returns its reservation. A burst already at the head of the issue
 queue completes its handshakes, so no beat is left half presented.
+
+Read queues
+~~~~~~~~~~~
+
+A closed read burst is placed in one of 16 lists, one per source port and
+class, and holds no transaction index and no staging row while it waits. The
+head burst of each list is kept in flops. The rest of the list is kept in a
+single-port RAM of its source port (256 bursts of 366 bits), linked by next
+pointers, with a free list per port in flops. A burst whose list is empty goes
+straight into the head. A burst that arrives takes its port's RAM in its cycle,
+because the image stage cannot hold it back. The head of a list is refilled by
+a RAM read in the cycle it is issued, and when an arriving burst of the same
+port holds the RAM in that cycle, the refill is made in a later cycle. The
+parser opens read bursts only while every port has at least eight free
+entries, so each burst it can still close has a place. One peer has at most
+256 reads of a port outstanding, so the queues never fill with one peer.
+
+The pick is made a cycle ahead of the issue. Classes are taken in turn, and
+within a class the ports share by deficit round robin on response data slots.
+Every backlogged port of a class is credited 16 slots per weight unit whenever
+none of them has a positive deficit, a port keeps its turn while its deficit
+lasts, and each issued burst is charged its data slots. The weight is the one
+in the header of the latest burst of the list, and a list that empties loses
+its deficit. A class is picked only while its limit, its staging rows and the
+free transaction indices allow one more two-beat read, and the list picked in
+the previous cycle is left out of the pick.
+
+The picked burst enters the issue queue in a cycle in which no write enters
+it, when the queue keeps room for the bursts the parser may still close, and
+when its class still fits. The parser's check of a write open counts a picked
+read as already issued, so the two never take the last index or row of a class
+together. Because a head is refilled from RAM, one list issues at most one
+burst every two cycles, which matches the two R beats of a 256-byte read.
 
 Response emitters
 ~~~~~~~~~~~~~~~~~
@@ -497,13 +534,13 @@ response sources always ready. Line rate is 1.5 requests per cycle.
 =====================================================  ============  =============
 Stream                                                 Issued        Answered
 =====================================================  ============  =============
-writes, one port and class                             1.48 / cycle  1.49 / cycle
-writes, four classes in runs of three                  1.41 / cycle  1.41 / cycle
-writes, four ports of one class in runs of three       1.49 / cycle  1.47 / cycle
-writes, four ports of one class alternating            1.14 / cycle  1.12 / cycle
-reads, one port and class                                            1.00 / cycle
-reads, four classes                                                  1.83 / cycle
-reads, four ports of one class alternating                           1.00 / cycle
+writes, one port and class                             1.49 / cycle  1.50 / cycle
+writes, four classes in runs of three                  1.45 / cycle  1.44 / cycle
+writes, four ports of one class in runs of three       1.49 / cycle  1.49 / cycle
+writes, four ports of one class alternating            1.14 / cycle  1.13 / cycle
+reads, one port and class                                            0.99 / cycle
+reads, four classes                                                  1.77 / cycle
+reads, four ports of one class alternating                           0.99 / cycle
 =====================================================  ============  =============
 
 A class sends one read response per cycle, two thirds of line rate for 64-byte
@@ -511,6 +548,12 @@ reads, because a source row carries one read response. When four ports of one
 class alternate message by message, their blocks fill together and each needs
 a close and an open within a few cycles, which the one close and one open per
 cycle cannot keep up with.
+
+In the same test, four ports that keep 256 reads of 256 bytes outstanding in
+one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
+50.00% of the response bytes over 20,000 cycles. At most 31 request slots wait
+in the receive buffer meanwhile, so the request VCs keep draining with about
+900 reads queued.
 
 Storage
 -------
@@ -524,6 +567,9 @@ read-data buffers              4 ports x 4 banks of 256 x 512 bits    32 macros
 response staging               4 banks of 64 x 1,024 bits             16 macros
 inbound descriptors            4 banks of 64 x 365 bits               8 macros
 inbound burst images           4 bursts of 2,304 bits                 flops
+inbound read queues            4 ports x 256 x 366 bits               8 macros
+inbound read queue heads       16 x 366 bits                          flops
+inbound read queue links       4 ports x 256 x 8 bits, twice          flops
 inbound request rows           4 VCs x 4 rows of 1,024 bits           flops
 inbound write data             2 bursts of 2,304 bits                 flops
 inbound response images        4 classes x 3 images of 2,048 bits     flops
@@ -571,4 +617,9 @@ channel straight from its flops while the image stage writes the other one.
 Every response image is read whole by the row shifter in every cycle and
 written by the staging read, so neither fits a single-port RAM without a
 second copy.
+
+Each head of the read queues is read by the issue stage in the cycle it may be
+replaced by an arriving burst or a refill, so the heads stay in flops. The next
+pointers and free lists of the read queues are written at one entry and read at
+another in the same cycle, and each port's array is 2,048 bits.
 

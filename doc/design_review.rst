@@ -195,8 +195,10 @@ Second review
      - Read headers are queued per source port and class at the inbound bridge
        and issued by deficit-weighted arbitration on response bytes with the
        port weights.
-     - not built; ``uc4_weights_reads`` and ``uc4_weights_reads_l200`` measure
-       it and miss (25% each)
+     - built: closed read bursts are issued by deficit round robin on their
+       response slots with the weight carried in their headers; ``axi_in``
+       (weighted reads), ``uc4_weights_reads_l200`` (12.50, 12.50, 25.00 and
+       50.00%)
 
 Review of the ordering, merging and source-queue changes
 --------------------------------------------------------
@@ -205,9 +207,8 @@ The reviewed changes are: AXI order restored per ID at the responses of the
 outbound bridge instead of holding a request whose ID changes class; merging
 of writes per source port and class with several write responses per cycle at
 the inbound bridge; deficit-weighted issue of reads at the inbound bridge; and
-the packer's source queues moved from flops into single-port RAM. The first,
-second and last are built, and weighted issue of reads is not. The cases
-against it are kept here so that they are met when it is built.
+the packer's source queues moved from flops into single-port RAM. All four are
+built.
 
 .. list-table::
    :header-rows: 1
@@ -265,14 +266,20 @@ against it are kept here so that they are met when it is built.
      - high
      - Hold every read header that can wait (1,024) in RAM, with one list per
        source port and class.
-     - not built (weighted read issue is not built)
+     - built: closed read bursts wait in one list per source port and class,
+       256 per port in single-port RAM with the heads in flops, and hold no
+       transaction index or staging row; ``axi_in`` (weighted reads, which
+       checks that the request VCs keep draining with about 900 reads
+       waiting)
    * - C7
      - Weighted read issue with the responder's own port weights charges the
        requester's ports with the wrong weights when the two dies are
        programmed differently.
      - medium
      - Carry the requester's port weight in the read header.
-     - not built (weighted read issue is not built)
+     - built: bits [103:96] of a read request carry the requester's
+       ``PORT_WEIGHT`` byte of its port, and the inbound bridge uses it;
+       ``axi_out`` (header field), ``axi_in`` (weights taken from the headers)
    * - C8
      - With ``CLASS_LIMIT`` at its reset value of 256, one class whose response
        stream stalls takes every staging row, and the reads of other classes

@@ -297,8 +297,13 @@ Bits       Field
 [41:40]    response status, in responses
 [46:42]    read requests: data slots of the response, 1 to 16
 [95:48]    address of the first data slot, 16-byte aligned
-[127:96]   zero
+[103:96]   read requests: the requester's ``PORT_WEIGHT`` byte ``p``, ``p`` the source port
+[127:104]  zero
 =========  ==========================================================================
+
+Bits [103:96] are zero in every message except a read request. A switch port
+forwards every header unchanged, so the weight reaches the responder as the
+requester set it.
 
 Every slot of a message is fully defined. A byte of a write whose strobe is
 clear is sent as zero, and so are the bytes of a slot that a read response does
@@ -498,20 +503,24 @@ keeps their class until those pieces have retired.
 Inbound transactions
 --------------------
 
-Request messages are taken from the request VCs, and the requests of one
-source port and class are issued to HBM in the order of their VC, with the AXI
-ID ``{source port, class}``. At most 256 transactions are outstanding, and at
-most ``CLASS_LIMIT[c]`` of class ``c``. A read is issued only once the 32 KB
-response staging buffer (256 rows of 128 bytes) has room for its data, so read
-data never waits at the HBM port. One class holds at most 192 staging rows,
+Request messages are taken from the request VCs. The writes of one source
+port and class are issued to HBM in the order of their VC, and so are its
+reads, with the AXI ID ``{source port, class}``. A read and a write of one
+source are not ordered against each other, as in AXI. At most 256 transactions
+are outstanding, and at most ``CLASS_LIMIT[c]`` of class ``c``. A read is
+issued only once the 32 KB response staging buffer (256 rows of 128 bytes) has
+room for its data, so read data never waits at the HBM port. One class holds at most 192 staging rows,
 whatever its limit, so a class whose responses stall leaves 64 rows to the
 others even with ``CLASS_LIMIT`` at its reset value.
 
 Read requests of one class from different source ports are issued by
-deficit-weighted arbitration on their response bytes with the port weights
-(``PORT_WEIGHT``), so that saturated reads share the return link by weight. The
-order within one (source port, class) is kept. This rule is not built yet: the
-bridge issues every request in the order of its VC.
+deficit-weighted arbitration on their response bytes, with the weight that each
+read request carries in its header (the requester's ``PORT_WEIGHT``, a weight of
+0 taken as 1), so that saturated reads share the return link by weight. Each
+weight unit is worth one 256-byte response per round. The order within one
+(source port, class) is kept, and a read holds no transaction and no staging
+row while it waits. Up to 256 read bursts of each source port can wait, so the
+request VCs keep draining while the peer's 1,024 read tags are all in use.
 
 Address-contiguous requests of one source port, class and source die are
 merged into one HBM burst while they lie in one aligned 256-byte block, also
