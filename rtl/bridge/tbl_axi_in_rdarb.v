@@ -17,7 +17,7 @@ module tbl_axi_in_rdarb (
   localparam integer NLIST = 16;
   localparam integer DEF_W = 13;
 
-  // Deficit in response slots of each list, kept apart per class
+  // Keep a deficit in response slots for each list, apart per class
   reg signed [DEF_W-1:0] df_q[0:NLIST-1];
   reg [1:0] df_ptr_q[0:3];
   reg [1:0] cl_ptr_q;
