@@ -197,8 +197,9 @@ Second review
        port weights.
      - built: closed read bursts are issued by deficit round robin on their
        response slots with the weight carried in their headers; ``axi_in``
-       (weighted reads), ``uc4_weights_reads_l200`` (12.50, 12.50, 25.00 and
-       50.00%)
+       (weighted reads), ``uc4_weights_reads`` and ``uc4_weights_reads_l200``
+       (12.49 to 50.01% against 12.5, 12.5, 25 and 50%, run in the house
+       simulator)
 
 Review of the ordering, merging and source-queue changes
 --------------------------------------------------------
