@@ -54,6 +54,7 @@ module tbl_axi_in_req #(
     output wire pa_read,
     output wire [1:0] pa_class,
     output wire [1:0] pa_port,
+    output wire [7:0] pa_weight,
     output wire [7:0] pa_die,
     output wire [39:0] pa_blk,
     output wire [3:0] pa_start,
@@ -155,6 +156,7 @@ module tbl_axi_in_req #(
   reg [3:0] hd_spos[0:7];
   reg [4:0] hd_epos[0:7];
   reg [1:0] hd_port[0:7];
+  reg [7:0] hd_weight[0:7];
   reg [7:0] hd_die[0:7];
   reg [39:0] hd_blk[0:7];
   reg [9:0] hd_tag[0:7];
@@ -182,6 +184,7 @@ module tbl_axi_in_req #(
       hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
       hd_pool[k] = hd[TBL_H_POOL];
       hd_port[k] = hd[TBL_H_PORT_LSB+:2];
+      hd_weight[k] = hd[TBL_H_WEIGHT_LSB+:8];
       hd_die[k] = hd[TBL_H_SRC_DIE_LSB+:8];
       hd_blk[k] = hd[TBL_H_ADDR_LSB+8+:40];
       hd_tag[k] = hd[TBL_H_TAG_LSB+:10];
@@ -269,7 +272,7 @@ module tbl_axi_in_req #(
       // Join or open with the first header
       pc_s1 = hd_slot[c];
       pc_tc1 = tc_valid && (tc_slot == pc_s1);
-      pc_res1 = rq_class_ok[pr_vc_q] && (hd_read[c] ? rq_idx_ok_rd : rq_idx_ok_wr);
+      pc_res1 = hd_read[c] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
       pc_m1[c] = hd_join[c] && !pc_tc1;
       pc_new1 = !hd_skip[c] && !pc_m1[c] && !(hd_partial[c] && pa_cs_any);
       pc_ok1 = bs_read[pc_s1] ? pa_bq_rd : pa_bq_wr;
@@ -285,7 +288,7 @@ module tbl_axi_in_req #(
       pc_s2 = hd_slot[pc_i2];
       pc_same_slot = (pc_s2 == pc_s1);
       pc_tc2 = tc_valid && (tc_slot == pc_s2);
-      pc_res2 = rq_class_ok[pr_vc_q] && (hd_read[pc_i2] ? rq_idx_ok_rd : rq_idx_ok_wr);
+      pc_res2 = hd_read[pc_i2] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
       pc_same12 = hd_cont[c];
       pc_m2_old[c] = pc_m1[c] && pc_same12 && (bs_nmsg[5*pc_s1+:5] + 5'd1 != MAX_MSGS[4:0]);
       pc_m2_new[c] = pc_open1[c] && pc_same12;
@@ -656,6 +659,7 @@ module tbl_axi_in_req #(
       .op_read    (hd_read[pa_io]),
       .op_partial (hd_partial[pa_io]),
       .op_port    (hd_port[pa_io]),
+      .op_weight  (hd_weight[pa_io]),
       .op_die     (hd_die[pa_io]),
       .op_blk     (hd_blk[pa_io]),
       .op_start   (hd_spos[pa_io]),
@@ -678,6 +682,7 @@ module tbl_axi_in_req #(
       .cl_read    (pa_read),
       .cl_class   (pa_class),
       .cl_port    (pa_port),
+      .cl_weight  (pa_weight),
       .cl_die     (pa_die),
       .cl_blk     (pa_blk),
       .cl_start   (pa_start),
