@@ -205,7 +205,6 @@ module tbl_tx_align #(
   wire same12 = |(e1_src & e2_src);
   wire [1:0] left0 = e0_rows - row_idx_q;
 
-  wire a_first = row_idx_q == 2'd0;
   wire a_last = left0 == 2'd1;
   wire [3:0] a_n = a_last ? e0_last : 4'd8;
 
@@ -350,7 +349,6 @@ module tbl_tx_align #(
   reg [15:0] fa_kinds_q, fb_kinds_q, fc_kinds_q;
   reg [3:0] fa_n_q, fb_n_q;
   reg [5:0] in_n_q;
-  reg fa_patch_q, fb_patch_q, fc_patch_q;
   reg fa_pool_q, fb_pool_q, fc_pool_q;
 
   always @(posedge clk) begin
@@ -358,11 +356,8 @@ module tbl_tx_align #(
       fa_kinds_q <= sel_a_kinds;
       fb_kinds_q <= b_valid ? sel_b_kinds : 16'd0;
       fc_kinds_q <= c_valid ? sel_c_kinds : 16'd0;
-      fa_patch_q <= a_first;
       fa_pool_q  <= e0_pool;
-      fb_patch_q <= b_idx == 2'd0;
       fb_pool_q  <= b_pool;
-      fc_patch_q <= c_idx == 2'd0;
       fc_pool_q  <= c_pool;
     end
   end
@@ -388,7 +383,7 @@ module tbl_tx_align #(
     else held_q <= hold_now;
   end
 
-  // Write the pool bit into every header of first rows
+  // Write the pool bit into every header
   reg [1023:0] fa_row, fb_row, fc_row;
   integer hs;
   always @(*) begin
@@ -396,9 +391,9 @@ module tbl_tx_align #(
     fb_row = held_q ? held_b_q : rd_b_row;
     fc_row = held_q ? held_c_q : rd_c_row;
     for (hs = 0; hs < 8; hs = hs + 1) begin
-      if (fa_patch_q && (fa_kinds_q[2*hs+:2] == TBL_SK_HDR)) fa_row[128*hs+TBL_H_POOL] = fa_pool_q;
-      if (fb_patch_q && (fb_kinds_q[2*hs+:2] == TBL_SK_HDR)) fb_row[128*hs+TBL_H_POOL] = fb_pool_q;
-      if (fc_patch_q && (fc_kinds_q[2*hs+:2] == TBL_SK_HDR)) fc_row[128*hs+TBL_H_POOL] = fc_pool_q;
+      if (fa_kinds_q[2*hs+:2] == TBL_SK_HDR) fa_row[128*hs+TBL_H_POOL] = fa_pool_q;
+      if (fb_kinds_q[2*hs+:2] == TBL_SK_HDR) fb_row[128*hs+TBL_H_POOL] = fb_pool_q;
+      if (fc_kinds_q[2*hs+:2] == TBL_SK_HDR) fc_row[128*hs+TBL_H_POOL] = fc_pool_q;
     end
   end
 
