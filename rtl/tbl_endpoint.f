@@ -39,6 +39,8 @@ rtl/bridge/tbl_axi_in_img.v
 rtl/bridge/tbl_axi_in_issue.v
 rtl/bridge/tbl_axi_in_txn.v
 rtl/bridge/tbl_axi_in_rsp.v
+rtl/bridge/tbl_axi_in_rsp_desc.v
+rtl/bridge/tbl_axi_in_rsp_stage.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v

@@ -60,214 +60,68 @@ module tbl_axi_in_rsp (
   localparam [1:0] EM_EMIT = 2'd1;
   localparam [1:0] EM_DONE = 2'd2;
 
-  // ---------------------------------------------------------------------------
-  // Load descriptors
-  // ---------------------------------------------------------------------------
-
   localparam integer PF_DEPTH = 4;
   localparam integer LQ_DEPTH = 2;
   localparam integer NIMG = 3;
 
+  // ---------------------------------------------------------------------------
+  // Load descriptors and stage read data
+  // ---------------------------------------------------------------------------
+
   wire [DESC_W-1:0] ds_rdata;
-  reg [4:0] ld_ptr_q;
-  reg ld_pend_q;
-  reg [1:0] ld_class_q;
-  reg [7:0] ld_txn_q;
-  reg [1:0] ld_bank_q;
-  reg ld_flush_q;
+  wire pk_valid_q;
+  wire [1:0] pk_class;
+  wire ld_pend_q;
+  wire [1:0] ld_class_q;
+  wire [7:0] ld_txn_q;
+  wire ld_flush_q;
   wire [NCLS-1:0] pf_room;
 
-  // Pick a list a cycle ahead of its take, from flops alone. The list taken in this cycle
-  // stays a candidate only with a second transaction waiting, and a class counts the
-  // descriptors of this take and of the load landing now against its room.
-  reg pk_valid_q;
-  reg [4:0] pk_list_q;
-  // Prefer lists whose head descriptor sits in another bank than the next write, which
-  // takes the index after the head when a closed burst is waiting
-  wire [1:0] dw_bank_ahead = dw_pend ? dw_bank_after : dw_bank;
+  tbl_axi_in_rsp_desc u_list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lc_flush     (lc_flush),
+      .dw_valid     (dw_valid),
+      .dw_pend      (dw_pend),
+      .dw_bank      (dw_bank),
+      .dw_bank_after(dw_bank_after),
+      .dw_idx       (dw_idx),
+      .dw_data      (dw_data),
+      .ls_ready     (ls_ready),
+      .ls_ready2    (ls_ready2),
+      .ls_bank      (ls_bank),
+      .pf_room      (pf_room),
+      .tk_valid     (tk_valid),
+      .tk_list      (tk_list),
+      .tk_txn       (tk_txn),
+      .pk_valid_q   (pk_valid_q),
+      .pk_class     (pk_class),
+      .ld_pend_q    (ld_pend_q),
+      .ld_class_q   (ld_class_q),
+      .ld_txn_q     (ld_txn_q),
+      .ld_flush_q   (ld_flush_q),
+      .ds_rdata     (ds_rdata)
+  );
 
-  reg [31:0] ld_cand;
-  reg [31:0] ld_pref;
-  reg ld_pick_valid;
-  reg ld_pref_valid;
-  reg [4:0] ld_pick;
-  reg [4:0] ld_pref_pick;
-  integer l;
-  always @* begin
-    for (l = 0; l < 32; l = l + 1) begin
-      ld_cand[l] = pf_room[l%NCLS] &&
-          ((pk_valid_q && (pk_list_q == l[4:0])) ? ls_ready2[l] : ls_ready[l]);
-      ld_pref[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
-          (ls_bank[2*l+:2] != dw_bank_ahead);
-    end
-    ld_pick_valid = 1'b0;
-    ld_pref_valid = 1'b0;
-    ld_pick = ld_ptr_q;
-    ld_pref_pick = ld_ptr_q;
-    for (l = 31; l >= 0; l = l - 1) begin
-      if (ld_cand[ld_ptr_q+l[4:0]]) begin
-        ld_pick_valid = 1'b1;
-        ld_pick = ld_ptr_q + l[4:0];
-      end
-      if (ld_pref[ld_ptr_q+l[4:0]]) begin
-        ld_pref_valid = 1'b1;
-        ld_pref_pick  = ld_ptr_q + l[4:0];
-      end
-    end
-    if (ld_pref_valid) ld_pick = ld_pref_pick;
-  end
-
-  // Skip the take when a closed burst may write the descriptor bank it reads
-  assign tk_valid = pk_valid_q && !(dw_pend && (ls_bank[2*pk_list_q+:2] == dw_bank));
-  assign tk_list  = pk_list_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_ptr_q   <= 5'd0;
-      pk_valid_q <= 1'b0;
-      pk_list_q  <= 5'd0;
-      ld_pend_q  <= 1'b0;
-      ld_class_q <= 2'd0;
-      ld_txn_q   <= 8'd0;
-      ld_bank_q  <= 2'd0;
-      ld_flush_q <= 1'b0;
-    end else begin
-      pk_valid_q <= ld_pick_valid;
-      pk_list_q  <= ld_pick;
-      if (ld_pick_valid) ld_ptr_q <= ld_pick + 5'd1;
-      ld_pend_q  <= tk_valid;
-      ld_flush_q <= lc_flush;
-      if (tk_valid) begin
-        ld_class_q <= tk_list[1:0];
-        ld_txn_q   <= tk_txn;
-        ld_bank_q  <= tk_txn[1:0];
-      end
-    end
-  end
-
-  // Split descriptors over four banks by index, so a write and a read share a cycle
-  wire [4*DESC_W-1:0] ds_bank_rdata;
-  genvar gd;
-  generate
-    for (gd = 0; gd < 4; gd = gd + 1) begin : g_desc
-      wire ds_write = dw_valid && (dw_idx[1:0] == gd[1:0]);
-      wire ds_read = tk_valid && (tk_txn[1:0] == gd[1:0]);
-      tbl_ram_sp #(
-          .DEPTH(64),
-          .WIDTH(DESC_W),
-          .AW   (6)
-      ) u_desc (
-          .clk  (clk),
-          .ce   (ds_write || ds_read),
-          .we   (ds_write),
-          .addr (ds_write ? dw_idx[7:2] : tk_txn[7:2]),
-          .wdata(dw_data),
-          .rdata(ds_bank_rdata[DESC_W*gd+:DESC_W])
-      );
-    end
-  endgenerate
-
-  assign ds_rdata = ds_bank_rdata[DESC_W*ld_bank_q+:DESC_W];
-
-  // ---------------------------------------------------------------------------
-  // Stage read data in four banks
-  // ---------------------------------------------------------------------------
-
-  // Delay data two cycles, in step with the registered response channel
-  reg [1023:0] sg_rdata_q;
-  reg [1023:0] sg_wdata_q;
-  always @(posedge clk) begin
-    sg_rdata_q <= m_axi_rdata;
-    sg_wdata_q <= sg_rdata_q;
-  end
-
-  wire [NBANK*1024-1:0] sg_rdata;
   // Each emitter asks for its first and second beat at once
+  wire [NBANK*1024-1:0] sg_rdata;
   wire [NREQ-1:0] em_req;
   wire [2*NREQ-1:0] em_req_bank;
   wire [6*NREQ-1:0] em_req_row;
-  reg [NREQ-1:0] em_gnt;
-  reg [2:0] sg_rr_q;
+  wire [NREQ-1:0] em_gnt;
 
-  // Hold back a read beat for one cycle when an emitter wants its bank. The held beat is
-  // written first in the next cycle, so one holding register is enough.
-  reg wb_valid_q;
-  reg [7:0] wb_idx_q;
-  reg [1023:0] wb_data_q;
-  reg [NBANK-1:0] sg_busy;
-  reg [NBANK-1:0] sg_held;
-  reg [NBANK-1:0] sg_want;
-  reg sg_defer;
-  integer a;
-  integer q;
-  always @* begin
-    sg_defer = 1'b0;
-    for (a = 0; a < NBANK; a = a + 1) begin
-      sg_held[a] = wb_valid_q && (wb_idx_q[1:0] == a[1:0]);
-      sg_want[a] = 1'b0;
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (em_req[q] && (em_req_bank[2*q+:2] == a[1:0])) sg_want[a] = 1'b1;
-      end
-      sg_busy[a] = sg_held[a] || (sw_valid && (sw_idx[1:0] == a[1:0]) && !sg_want[a]);
-      if (sw_valid && (sw_idx[1:0] == a[1:0]) && (sg_held[a] || sg_want[a])) sg_defer = 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wb_valid_q <= 1'b0;
-    else wb_valid_q <= sg_defer;
-  end
-
-  always @(posedge clk) begin
-    if (sg_defer) begin
-      wb_idx_q  <= sw_idx;
-      wb_data_q <= sg_wdata_q;
-    end
-  end
-
-  // Grant the banks left to the emitters
-  reg [NBANK-1:0] sg_rd;
-  reg [5:0] sg_raddr[0:NBANK-1];
-  reg [2:0] sg_cand;
-  always @* begin
-    em_gnt = {NREQ{1'b0}};
-    for (a = 0; a < NBANK; a = a + 1) begin
-      sg_rd[a] = 1'b0;
-      sg_raddr[a] = 6'd0;
-      for (q = 0; q < NREQ; q = q + 1) begin
-        sg_cand = sg_rr_q + q[2:0];
-        if (!sg_busy[a] && !sg_rd[a] && em_req[sg_cand] &&
-            (em_req_bank[2*sg_cand+:2] == a[1:0])) begin
-          sg_rd[a] = 1'b1;
-          sg_raddr[a] = em_req_row[6*sg_cand+:6];
-          em_gnt[sg_cand] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sg_rr_q <= 3'd0;
-    else sg_rr_q <= sg_rr_q + 3'd1;
-  end
-
-  genvar gb;
-  generate
-    for (gb = 0; gb < NBANK; gb = gb + 1) begin : g_bank
-      tbl_ram_sp #(
-          .DEPTH(64),
-          .WIDTH(1024),
-          .AW   (6)
-      ) u_stage (
-          .clk  (clk),
-          .ce   (sg_busy[gb] || sg_rd[gb]),
-          .we   (sg_busy[gb]),
-          .addr (sg_held[gb] ? wb_idx_q[7:2] : sg_busy[gb] ? sw_idx[7:2] : sg_raddr[gb]),
-          .wdata(sg_held[gb] ? wb_data_q : sg_wdata_q),
-          .rdata(sg_rdata[1024*gb+:1024])
-      );
-    end
-  endgenerate
+  tbl_axi_in_rsp_stage u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sw_valid   (sw_valid),
+      .sw_idx     (sw_idx),
+      .m_axi_rdata(m_axi_rdata),
+      .em_req     (em_req),
+      .em_req_bank(em_req_bank),
+      .em_req_row (em_req_row),
+      .em_gnt     (em_gnt),
+      .sg_rdata   (sg_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Emit responses per class
@@ -343,18 +197,23 @@ module tbl_axi_in_rsp (
       reg [1:0] lq_resp_q[0:LQ_DEPTH-1];
       reg [7:0] lq_sec_q[0:LQ_DEPTH-1];
       reg [1:0] lq_image_q[0:LQ_DEPTH-1];
+      reg lq_fresh_q;
+      reg lq_fresh_at_q;
 
-      // Hold the current transaction
+      // Hold the current transaction and the response it is sending
       reg [1:0] cu_state_q;
       reg [DESC_W-1:0] cu_desc_q;
       reg [7:0] cu_txn_q;
       reg [1:0] cu_resp_q;
       reg [7:0] cu_sec_q;
       reg [3:0] cu_msg_q;
-      reg [4:0] cu_pos_q;
-      reg [1:0] cu_row_q;
+      reg [3:0] cu_pos_q;
+      reg [4:0] cu_off_q;
       reg [1:0] cu_image_q;
       reg [1:0] wr_image_q;
+      reg [4:0] gr_slots_q;
+      reg hold_q;
+      reg hold_next_q;
       reg rt_pend_q;
       reg rt_two_q;
       reg [7:0] rt_idx0_q;
@@ -375,13 +234,14 @@ module tbl_axi_in_rsp (
       wire [14:0] cu_msg = cu_desc_q[D_MSGS+MSG_W*cu_msg_q+:15];
       wire [4:0] cu_ext = cu_msg[4:0];
       wire [9:0] cu_tag = cu_msg[14:5];
-      wire [5:0] cu_total = cu_read ? 6'd1 + {1'b0, cu_ext} : 6'd1;
-      wire [5:0] cu_row_end = {1'b0, cu_row_q, 3'b000} + 6'd8;
-      wire cu_last_row = (cu_row_end >= cu_total);
       wire cu_last_msg = cu_read ? ({1'b0, cu_msg_q} + 5'd1 >= cu_nmsg) :
           ({1'b0, cu_msg_q} + 5'd8 >= cu_nmsg);
       wire [4:0] cu_wr_left = cu_nmsg - {1'b0, cu_msg_q};
-      wire [5:0] cu_left = cu_total - {1'b0, cu_row_q, 3'b000};
+
+      // Send the rest of the current read response, up to a full row
+      wire [5:0] cu_left = 6'd1 + {1'b0, cu_ext} - {1'b0, cu_off_q};
+      wire cu_ends = cu_left <= 6'd8;
+      wire [3:0] cu_n = cu_ends ? cu_left[3:0] : 4'd8;
 
       // Read beats only while an image is free for them, counted from flops alone
       wire [1:0] im_used = {1'b0, cu_state_q != EM_IDLE} + lq_cnt_q;
@@ -399,7 +259,7 @@ module tbl_axi_in_rsp (
       wire [127:0] hdr = {
         32'd0,
         cu_desc_q[D_BLK+:40],
-        cu_pos_q[3:0],
+        cu_pos_q,
         4'd0,
         1'b0,
         5'd0,
@@ -420,21 +280,99 @@ module tbl_axi_in_rsp (
       wire [2047:0] img_cur = (cu_image_q == 2'd2) ? img_q[4096+:2048] :
           (cu_image_q == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
       wire [2175:0] img_ext = {img_cur, 128'd0};
-      wire [4:0] row_shift = cu_pos_q[3:0] + {cu_row_q, 3'b000};
+      wire [4:0] row_shift = {1'b0, cu_pos_q} + cu_off_q;
       wire [17*128-1:0] sh16 = row_shift[4] ? {{16{128'd0}}, img_ext[16*128+:128]} : img_ext;
       wire [15*128-1:0] sh8 = row_shift[3] ? {{6{128'd0}}, sh16[8*128+:9*128]} : sh16[0+:15*128];
       wire [11*128-1:0] sh4 = row_shift[2] ? sh8[4*128+:11*128] : sh8[0+:11*128];
       wire [9*128-1:0] sh2 = row_shift[1] ? sh4[2*128+:9*128] : sh4[0+:9*128];
       wire [8*128-1:0] sh1 = row_shift[0] ? sh2[1*128+:8*128] : sh2[0+:8*128];
-      wire [1023:0] row = (cu_row_q == 2'd0) ? {sh1[1023:128], hdr} : sh1;
+      wire [1023:0] row = (cu_off_q == 5'd0) ? {sh1[1023:128], hdr} : sh1;
+
+      // Find the next read response, in this transaction or, after its last one, at the
+      // head of the landed queue once its beats are in the image
+      wire [DESC_W-1:0] lh_desc = lq_desc_q[lq_rd_q];
+      wire lh_ready = (lq_cnt_q != 2'd0) && !lq_stale_q[lq_rd_q] && lh_desc[D_READ] &&
+          !(lq_fresh_q && (lq_fresh_at_q == lq_rd_q));
+      wire nr_same = !cu_last_msg;
+      wire [3:0] nr_idx = cu_msg_q + 4'd1;
+      wire [39:0] nr_blk = nr_same ? cu_desc_q[D_BLK+:40] : lh_desc[D_BLK+:40];
+      wire [7:0] nr_die = nr_same ? cu_desc_q[D_DIE+:8] : lh_desc[D_DIE+:8];
+      wire [1:0] nr_port = nr_same ? cu_desc_q[D_PORT+:2] : lh_desc[D_PORT+:2];
+      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W*nr_idx+:MSG_W] :
+          lh_desc[D_MSGS+:MSG_W];
+      wire [1:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
+      wire [1:0] nr_image = nr_same ? cu_image_q : lq_image_q[lq_rd_q];
+      wire [4:0] nr_ext = nr_msg[4:0];
+      wire [3:0] nr_pos = nr_msg[18:15];
+      wire [5:0] nr_total = 6'd1 + {1'b0, nr_ext};
+      wire [3:0] nr_room = 4'd8 - cu_n;
+      wire nr_ends = nr_total <= {2'b00, nr_room};
+      wire [3:0] nr_n = nr_ends ? nr_total[3:0] : nr_room;
+      wire nr_last = nr_same ? ({1'b0, cu_msg_q} + 5'd2 >= cu_nmsg) : (lh_desc[D_NMSG+:5] == 5'd1);
+
+      // Start the next response in the free slots of the row when the message group
+      // stays within the largest message. A row ends at most one transaction, because
+      // one retire a cycle is shared by the classes.
+      wire [5:0] gr_total = {1'b0, gr_slots_q} + {2'b00, cu_n} + nr_total;
+      wire nr_avail = nr_same || (lh_ready && !(nr_last && nr_ends));
+      wire nr_want = cu_read && cu_ends && (cu_n != 4'd8) && nr_avail &&
+          (gr_total <= TBL_MSG_MAX_SLOTS[5:0]);
+
+      // Keep a row that waits for its source unchanged, even when the next response
+      // becomes ready meanwhile
+      wire rd_next = nr_want && !(hold_q && !hold_next_q);
+      wire [3:0] rd_n = cu_n + (rd_next ? nr_n : 4'd0);
+      wire rd_eom = cu_ends && !(rd_next && !nr_ends);
+      wire rd_ends = cu_ends && (cu_last_msg || (rd_next && nr_same && nr_ends && nr_last));
+
+      wire [127:0] nr_hdr = {
+        32'd0,
+        nr_blk,
+        nr_pos,
+        4'd0,
+        1'b0,
+        5'd0,
+        nr_resp,
+        nr_die,
+        cfg_die_id,
+        nr_msg[14:5],
+        nr_port,
+        1'b0,
+        nr_ext,
+        1'b0,
+        1'b1,
+        gc[1:0],
+        TBL_OP_RD_RSP
+      };
+
+      // Align the next response's data at slot 1, then place it behind the current one
+      wire [2047:0] img_next = (nr_image == 2'd2) ? img_q[4096+:2048] :
+          (nr_image == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
+      wire [2175:0] nx_ext = {img_next, 128'd0};
+      wire [15*128-1:0] nx8 = nr_pos[3] ? {{6{128'd0}}, nx_ext[8*128+:9*128]} : nx_ext[0+:15*128];
+      wire [11*128-1:0] nx4 = nr_pos[2] ? nx8[4*128+:11*128] : nx8[0+:11*128];
+      wire [9*128-1:0] nx2 = nr_pos[1] ? nx4[2*128+:9*128] : nx4[0+:9*128];
+      wire [8*128-1:0] nx1 = nr_pos[0] ? nx2[1*128+:8*128] : nx2[0+:8*128];
+      wire [1023:0] nx_row = nx1 << (128 * cu_n);
+
+      reg [1023:0] rd_row;
+      integer rs;
+      always @* begin
+        for (rs = 0; rs < 8; rs = rs + 1) begin
+          if (!rd_next || (rs < cu_n)) rd_row[128*rs+:128] = row[128*rs+:128];
+          else if (rs[3:0] == cu_n) rd_row[128*rs+:128] = nr_hdr;
+          else rd_row[128*rs+:128] = nx_row[128*rs+:128];
+        end
+      end
 
       // Let the last row go while the previous retire leaves this cycle
+      wire em_ends = cu_read ? rd_ends : cu_last_msg;
       wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
-      wire em_valid = (cu_state_q == EM_EMIT) && !(cu_last_row && cu_last_msg && rt_busy) &&
-          !lc_flush;
+      wire em_valid = (cu_state_q == EM_EMIT) && !(em_ends && rt_busy) && !lc_flush;
       wire em_fire = em_valid && ib_src_ready[gc];
       wire em_stale_done = (cu_state_q == EM_DONE) && !rt_busy;
-      wire em_done = (em_fire && cu_last_row && cu_last_msg) || em_stale_done;
+      wire em_done = (em_fire && em_ends) || em_stale_done;
+      wire em_join = em_fire && rd_next && !nr_same;
 
       // Take the oldest landed transaction; its last beat lands in this cycle at the latest
       wire em_take_next = (lq_cnt_q != 2'd0) && ((cu_state_q == EM_IDLE) || em_done);
@@ -466,14 +404,14 @@ module tbl_axi_in_rsp (
         };
       end
 
-      assign ib_src_row[1024*gc+:1024] = cu_read ? row : wr_row;
+      assign ib_src_row[1024*gc+:1024] = cu_read ? rd_row : wr_row;
       assign ib_src_nslots[4*gc+:4] = !cu_read ? ((cu_wr_left > 5'd8) ? 4'd8 : cu_wr_left[3:0]) :
-          (cu_left > 6'd8) ? 4'd8 : cu_left[3:0];
-      assign ib_src_eom[gc] = cu_last_row;
+          rd_n;
+      assign ib_src_eom[gc] = !cu_read || rd_eom;
 
       // Read ahead while the queue has room for every descriptor in flight
       wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
-      wire pf_take = pk_valid_q && (pk_list_q[1:0] == gc[1:0]);
+      wire pf_take = pk_valid_q && (pk_class == gc[1:0]);
       assign pf_room[gc] = (pf_cnt_q + {2'd0, pf_load} + {2'd0, pf_take}) < PF_DEPTH[2:0];
       wire pf_move = (pf_cnt_q != 3'd0) && (!nx_valid_q || nx_move);
       wire [DESC_W-1:0] pf_desc = pf_desc_q[pf_rd_q];
@@ -549,8 +487,12 @@ module tbl_axi_in_rsp (
           lq_rd_q    <= 1'b0;
           lq_wr_q    <= 1'b0;
           lq_stale_q <= {LQ_DEPTH{1'b0}};
+          lq_fresh_q <= 1'b0;
+          lq_fresh_at_q <= 1'b0;
         end else begin
           lq_cnt_q <= lq_cnt_q + {1'b0, nx_move} - {1'b0, em_take_next};
+          lq_fresh_q <= nx_move;
+          lq_fresh_at_q <= lq_wr_q;
           if (nx_move) lq_wr_q <= !lq_wr_q;
           if (em_take_next) lq_rd_q <= !lq_rd_q;
           for (qe = 0; qe < LQ_DEPTH; qe = qe + 1) begin
@@ -573,13 +515,16 @@ module tbl_axi_in_rsp (
       // Advance the current transaction
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cu_state_q <= EM_IDLE;
-          cu_msg_q   <= 4'd0;
-          cu_pos_q   <= 5'd0;
-          cu_row_q   <= 2'd0;
-          cu_image_q <= 2'd0;
-          rt_pend_q  <= 1'b0;
-          rt_two_q   <= 1'b0;
+          cu_state_q  <= EM_IDLE;
+          cu_msg_q    <= 4'd0;
+          cu_pos_q    <= 4'd0;
+          cu_off_q    <= 5'd0;
+          cu_image_q  <= 2'd0;
+          gr_slots_q  <= 5'd0;
+          hold_q      <= 1'b0;
+          hold_next_q <= 1'b0;
+          rt_pend_q   <= 1'b0;
+          rt_two_q    <= 1'b0;
         end else begin
           if (rt_sel_valid && (rt_sel == gc[1:0])) rt_pend_q <= 1'b0;
 
@@ -588,10 +533,22 @@ module tbl_axi_in_rsp (
             rt_two_q  <= cu_read && cu_two;
           end
 
-          if (em_take_next) begin
+          hold_q <= em_valid && !ib_src_ready[gc];
+          hold_next_q <= rd_next;
+          if (lc_flush) gr_slots_q <= 5'd0;
+          else if (em_fire) gr_slots_q <= ib_src_eom[gc] ? 5'd0 : gr_slots_q + 5'd8;
+
+          if (em_join) begin
+            // Carry on with the response begun in the row just sent
+            cu_msg_q   <= nr_ends ? 4'd1 : 4'd0;
+            cu_pos_q   <= nr_ends ? nr_pos + nr_ext[3:0] : nr_pos;
+            cu_off_q   <= nr_ends ? 5'd0 : {1'b0, nr_n};
+            cu_image_q <= lq_image_q[lq_rd_q];
+            cu_state_q <= EM_EMIT;
+          end else if (em_take_next) begin
             cu_msg_q   <= 4'd0;
-            cu_pos_q   <= {1'b0, lq_desc_q[lq_rd_q][D_START+:4]};
-            cu_row_q   <= 2'd0;
+            cu_pos_q   <= lq_desc_q[lq_rd_q][D_START+:4];
+            cu_off_q   <= 5'd0;
             cu_image_q <= lq_image_q[lq_rd_q];
             cu_state_q <= (lq_stale_q[lq_rd_q] || lc_flush) ? EM_DONE : EM_EMIT;
           end else if (em_done) begin
@@ -599,14 +556,18 @@ module tbl_axi_in_rsp (
           end else if (cu_state_q == EM_EMIT) begin
             if (lc_flush) begin
               cu_state_q <= EM_DONE;
+            end else if (em_fire && !cu_read) begin
+              cu_msg_q <= cu_msg_q + 4'd8;
+            end else if (em_fire && !cu_ends) begin
+              cu_off_q <= cu_off_q + 5'd8;
+            end else if (em_fire && rd_next && nr_ends) begin
+              cu_msg_q <= cu_msg_q + 4'd2;
+              cu_pos_q <= nr_pos + nr_ext[3:0];
+              cu_off_q <= 5'd0;
             end else if (em_fire) begin
-              if (!cu_last_row) begin
-                cu_row_q <= cu_row_q + 2'd1;
-              end else begin
-                cu_row_q <= 2'd0;
-                cu_msg_q <= cu_msg_q + (cu_read ? 4'd1 : 4'd8);
-                cu_pos_q <= cu_pos_q + cu_ext;
-              end
+              cu_msg_q <= nr_idx;
+              cu_pos_q <= nr_pos;
+              cu_off_q <= rd_next ? {1'b0, nr_n} : 5'd0;
             end
           end
         end
