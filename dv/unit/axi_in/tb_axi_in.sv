@@ -135,6 +135,7 @@ module tb_axi_in;
   int cv_write2 = 0;
   int n_responses = 0;
   int n_multi_rsp = 0;
+  int n_group_rd = 0;
   int n_resp_class[4] = '{0, 0, 0, 0};
 
   // Expected memory of the write regions, per 16 B slot
@@ -690,13 +691,16 @@ module tb_axi_in;
                 else meas_rd_rsp++;
                 meas_last_rsp = cycle;
               end
-              check(nmsg == 0 || part[0][1:0] == 2'd3,
-                    "a response row with several messages holds one that is not a write response");
+              check(nmsg == 0 || part[0][1:0] == col_slots[c][0][1:0],
+                    "a response group mixes read and write responses");
               check_response(c, part);
-              if (nmsg > 0) n_multi_rsp++;
+              if (nmsg > 0 && part[0][1:0] == 2'd3) n_multi_rsp++;
+              if (nmsg > 0 && part[0][1:0] == 2'd2) n_group_rd++;
               at += len;
               nmsg++;
             end
+            check(col_slots[c].size() <= 19, $sformatf(
+                  "response group of %0d slots, over the largest message", col_slots[c].size()));
             col_slots[c].delete();
           end
         end
@@ -844,20 +848,53 @@ module tb_axi_in;
           LINE_MSGS
       );
 
-    // A source row holds one read response, so one class answers at most one read per cycle
-    rsp_ceiling = (read && nclass == 1) ? 1.0 : LINE_MSGS;
-    if (rsp_ceiling < LINE_MSGS)
-      $display(
-          "tb_axi_in:   KNOWN LIMIT: one class sends at most one response per cycle (%0.1f%% of line rate)",
-          100.0 * rsp_ceiling / LINE_MSGS
-      );
-    if (!read && run == 1 && rsp_rate < RATE_MIN * rsp_ceiling) begin
+    // Interleaved ports close and open a burst for every message, which the merge stage
+    // cannot keep up with
+    rsp_ceiling = LINE_MSGS;
+    if (run == 1 && rsp_rate < RATE_MIN * rsp_ceiling) begin
       known_issues++;
       $display("tb_axi_in:   KNOWN ISSUE: %s answered below 90%% of line rate", what);
     end else begin
       check(rsp_rate >= RATE_MIN * rsp_ceiling, $sformatf(
             "%s: %0.3f responses per cycle, below 90%% of %0.1f", what, rsp_rate, rsp_ceiling));
     end
+  endtask
+
+  // Stream 128 and 256 B reads of one class and port, and compare the response slots
+  // with line rate
+  task automatic measure_read_sizes(input int count);
+    int  nslot;
+    real rsp_rate;
+    real slot_rate;
+    for (int z = 0; z < 2; z++) begin
+      nslot = (z == 0) ? 8 : 16;
+      meas_first = -1;
+      meas_first_w = -1;
+      meas_first_rsp = -1;
+      meas_last_rsp = 0;
+      meas_wr_rsp = 0;
+      meas_rd_rsp = 0;
+      repeat (20) @(posedge clk);
+      meas_on = 1'b1;
+      for (int i = 0; i < count; i++)
+      send_msg(1'b1, 2'd1, 2'd2, region(1'b1, 2'd1, 2'd2) | 48'(16 * nslot * i), nslot, 1'b0, 1'b0);
+      drain($sformatf("reads of %0d B", 16 * nslot), 40000);
+      meas_on   = 1'b0;
+      rsp_rate  = per_cycle(meas_rd_rsp, meas_first_rsp, meas_last_rsp);
+      slot_rate = rsp_rate * real'(1 + nslot);
+      $display("tb_axi_in: reads of %0d B, one class: %0d requests", 16 * nslot, count);
+      $display(
+          "tb_axi_in:   read responses %0.3f per cycle, %0.2f slots per cycle (%0.1f%% of %0.1f)",
+          rsp_rate, slot_rate, 100.0 * slot_rate / LINE_SLOTS, LINE_SLOTS);
+      check(meas_rd_rsp == count, $sformatf(
+            "reads of %0d B: %0d of %0d responses counted", 16 * nslot, meas_rd_rsp, count));
+      if (slot_rate < RATE_MIN * LINE_SLOTS) begin
+        known_issues++;
+        $display("tb_axi_in:   KNOWN ISSUE: reads of %0d B answered below 90%% of line rate",
+                 16 * nslot);
+      end
+    end
+    check(n_group_rd > 0, "no read responses shared a message group");
   endtask
 
   task automatic check_memory(input string what);
@@ -998,6 +1035,7 @@ module tb_axi_in;
     measure_stream("reads, one class", 1'b1, 1, 1, 2000);
     measure_stream("reads, four classes", 1'b1, 4, 1, 2000);
     measure_stream("reads, one class from four ports interleaved", 1'b1, 1, 4, 2000, 1);
+    measure_read_sizes(600);
     check_memory("stream");
 
     // Class limit and a stalled response class
@@ -1097,6 +1135,7 @@ module tb_axi_in;
     $display("tb_axi_in: covered %0d two-beat writes, %0d two-beat reads on HBM, %0d requests",
              cv_write2, cv_read2, n_aw + n_ar);
     $display("tb_axi_in: covered %0d write responses sharing a row", n_multi_rsp);
+    $display("tb_axi_in: covered %0d read responses sharing a message group", n_group_rd);
     check(
         cv_partial2 > 0 && cv_read16 > 0 && cv_err > 0 && cv_write2 > 0 && cv_read2 > 0 &&
           n_multi_rsp > 0,
