@@ -257,6 +257,20 @@ module tbl_axi_in_chk (
       ))
       else $error("response source %0d: row of write responses with another message", c);
 
+      // A group of read responses stays within the largest message
+      logic [5:0] group_slots;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) group_slots <= '0;
+        else if (lc_flush) group_slots <= '0;
+        else if (ib_src_valid[c] && ib_src_ready[c])
+          group_slots <= ib_src_eom[c] ? 6'd0 : group_slots + 6'(ib_src_nslots[4*c+:4]);
+      end
+
+      a_src_group :
+      assert property (@(posedge clk) disable iff (!rst_n || lc_flush)
+          ib_src_valid[c] |-> group_slots + 6'(ib_src_nslots[4*c+:4]) <= 6'd19)
+      else $error("response source %0d: message group over 19 slots", c);
+
       a_src_rows :
       assert property (@(posedge clk) disable iff (!rst_n)
           ib_src_valid[c] |-> ib_src_nslots[4*c+:4] != 4'd0 && ib_src_nslots[4*c+:4] <= 4'd8 &&
