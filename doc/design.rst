@@ -431,8 +431,9 @@ channels are registered before the ID selects a list, and ``CLASS_LIMIT`` is
 registered before it is compared, so a new limit applies one cycle later.
 
 ``tbl_axi_in_rsp`` writes read beats into the staging RAM at the row of their
-transaction index, picks one list per cycle whose oldest transaction has
-completed, reads its descriptor and hands it to the emitter of its class.
+transaction index (``tbl_axi_in_rsp_stage``), picks one list per cycle whose
+oldest transaction has completed, reads its descriptor
+(``tbl_axi_in_rsp_desc``) and hands it to the emitter of its class.
 
 Merging
 ~~~~~~~
@@ -477,9 +478,33 @@ for beats only while an image is free, counted from flops.
 A write transaction is answered with up to eight write responses in one row,
 one header in each slot. The descriptor keeps the start slot of every merged
 message, so the headers are built without adding lengths. The source queue
-marks every slot of such a row as a header and the aligner writes the pool
-bit into each, so on the link they are ordinary one-slot messages. A read
-response takes one row per eight slots, and a row carries one read response.
+marks every slot of such a row as a header.
+
+Read responses are sent as message groups. The emitter starts the next read
+response in the free slots behind the end of the current one, so a row holds
+the end of one response and the start of the next. The next response is the
+following message of the same transaction or, after its last message, the
+first message of the oldest landed transaction of the class. A group is one
+source queue entry, and the arbiter charges its slots to one VC and pool like
+any other entry. The emitter ends the group before a response that would take
+it past ``TBL_MSG_MAX_SLOTS`` (19) slots, so the arbiter's credit bits stay
+valid, and every row of a group but the last is full. Three 64-byte responses
+then fill two rows, so a class sends 7.5 slots per cycle, the link's rate.
+
+A row of a group holds at most two responses, the end of one and the start of
+the next, and it completes at most one transaction, because the four classes
+share one retire per cycle. The emitter never waits for a response to start a
+group. When the next response has not landed, the row leaves without it, and
+a row that waits for its source stays unchanged. At a flush the open group is
+dropped with its source queue, and its transactions are retired without being
+sent, as an open message is.
+
+The receiver charges each message to the pool in its own header, so every
+header of a group must carry the pool of the grant. The source queue marks the
+headers of a group a cycle after each row is accepted, from the length fields
+of the row, by walking from the first header (at most four per row, because a
+read response has at least one data slot). The aligner writes the pool bit
+into every slot marked as a header, in every row it fetches.
 
 The list pick is made a cycle ahead of the take. The list taken in the same
 cycle stays a candidate only when it has a second completed transaction. The
@@ -501,16 +526,20 @@ writes, one port and class                             1.48 / cycle  1.49 / cycl
 writes, four classes in runs of three                  1.41 / cycle  1.41 / cycle
 writes, four ports of one class in runs of three       1.49 / cycle  1.47 / cycle
 writes, four ports of one class alternating            1.14 / cycle  1.12 / cycle
-reads, one port and class                                            1.00 / cycle
-reads, four classes                                                  1.83 / cycle
-reads, four ports of one class alternating                           1.00 / cycle
+reads, one port and class                                            1.50 / cycle
+reads, four classes                                                  1.87 / cycle
+reads, four ports of one class alternating                           1.49 / cycle
+128-byte reads, one port and class                                   0.65 / cycle
+256-byte reads, one port and class                                   0.33 / cycle
 =====================================================  ============  =============
 
-A class sends one read response per cycle, two thirds of line rate for 64-byte
-reads, because a source row carries one read response. When four ports of one
-class alternate message by message, their blocks fill together and each needs
-a close and an open within a few cycles, which the one close and one open per
-cycle cannot keep up with.
+Grouped 64-byte read responses reach line rate in one class. Larger reads are
+held to one row per cycle and to the 19 slots of a group. Two 128-byte
+responses fill three rows (5.9 slots per cycle, 78% of the link), and a
+256-byte response takes three rows of its own (5.6 slots per cycle, 75%).
+When four ports of one class alternate message by message, their write blocks
+fill together and each needs a close and an open within a few cycles, which
+the one close and one open per cycle cannot keep up with.
 
 Storage
 -------
