@@ -16,6 +16,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.txt")
 KNOWN_LIST = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+COVERAGE_CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
 
 # Model files compiled without optimization
 # Verilator inlines every task of the top-level test program into one
@@ -132,7 +133,7 @@ def verilate(args, test):
            "--x-initial", "unique", "-j", str(args.build_jobs), "--output-groups", "0",
            "--Mdir", out, "-o", "sim", "-f", test["flist"], "--top-module", test["top"]]
     if args.coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", COVERAGE_CONFIG]
     code, seconds, cpu = run(cmd, log, 3600)
     return code, seconds, cpu, log
 
@@ -169,8 +170,10 @@ def simulate(args, test):
                "+verilator+rand+reset+2", "+verilator+error+limit+1000"] + [
                    p for p in test["plusargs"] if p.startswith("+")]
         if args.coverage:
-            cmd.append("+verilator+coverage+file+%s" % os.path.join(
-                args.build, "cov_%s.dat" % test["name"]))
+            data = os.path.join(args.build, "cov_%s.dat" % test["name"])
+            if os.path.exists(data):
+                os.remove(data)
+            cmd.append("+verilator+coverage+file+%s" % data)
     else:
         cmd = shlex.split(args.house_run) + [
             "-f", test["flist"], "--top", test["top"], "--seed", seed_value,
