@@ -14,7 +14,7 @@ MODEL_CC ?= cc -O2 -mcx16
 
 export HOUSE_SIM_RUN HOUSE_SIM_LINT
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test coverage model mutants clean
 
 all: lint elab test
 
@@ -39,6 +39,16 @@ elab:
 # Unit and top-level tests on fixed seeds
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/tests
+
+# Line and branch coverage of the Verilator tests, and the test plan's cover points
+# The report runs even when a test fails, so that its figures are seen.
+coverage:
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/coverage_tests --sim verilator \
+	  --coverage || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/coverage_tests \
+	  --out $(BUILD_DIR)/coverage || status=1; \
+	exit $$status
 
 # Protocol models, run outside CI
 model:

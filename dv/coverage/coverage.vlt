@@ -1,0 +1,4 @@
+`verilator_config
+
+// Count the design only
+coverage_off -file "*dv/*"
