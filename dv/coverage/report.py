@@ -207,6 +207,13 @@ def main():
         if figure < TARGET:
             failures.append("%s at %.1f%%, below %.0f%%" % (LABELS[kind], figure, TARGET))
 
+    # Count every instance apart too, for comparison
+    for kind in ("line", "branch"):
+        keys = [(c > 0) for p in points.values() if not p["excluded"]
+                for (key, c) in p["keys"] if "\x01t\x02%s\x01" % kind in key]
+        print("coverage: %s counted per instance %d/%d, %.1f%%" % (
+            LABELS[kind], sum(keys), len(keys), percent(sum(keys), len(keys))))
+
     # List the largest uncovered blocks
     def size(point):
         lines = 0
