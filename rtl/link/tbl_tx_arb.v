@@ -228,7 +228,8 @@ module tbl_tx_arb #(
 
   // Keep two sign bits per deficit, positive now and positive after one more
   // quantum. While a replenish is being applied its result is not yet in the
-  // registers, so the second bit stands in for the first.
+  // registers, so the second bit stands in for the first. The positive bit is
+  // registered with that stand-in already applied, so the tiers start from flops.
   reg [NVC-1:0] vc_pos_q, vc_rpos_q;
   reg [NSRC-1:0] port_pos_q, port_rpos_q;
   reg gnt_repl_vc_q;
@@ -237,9 +238,9 @@ module tbl_tx_arb #(
   integer ps;
   always @(*) begin
     for (ps = 0; ps < NSRC; ps = ps + 1) begin
-      vpos[ps]  = vc_pos_q[SRC_VC[3*ps+:3]] | (gnt_repl_vc_q & vc_rpos_q[SRC_VC[3*ps+:3]]);
+      vpos[ps]  = vc_pos_q[SRC_VC[3*ps+:3]];
       vrpos[ps] = vc_rpos_q[SRC_VC[3*ps+:3]];
-      ppos[ps]  = port_pos_q[ps] | (gnt_repl_port_q[SRC_VC[3*ps+:3]] & port_rpos_q[ps]);
+      ppos[ps]  = port_pos_q[ps];
       prpos[ps] = port_rpos_q[ps];
     end
   end
@@ -497,7 +498,7 @@ module tbl_tx_arb #(
       for (rv = 0; rv < NVC; rv = rv + 1) begin
         vc_def_q[rv]  <= vc_next[rv][DEF_W-1:0];
         vc_rpos_q[rv] <= vc_next[rv][DEF_W];
-        vc_pos_q[rv]  <= vc_next[rv][DEF_W+1];
+        vc_pos_q[rv]  <= vc_next[rv][DEF_W+1] | (repl_vc_d & vc_next[rv][DEF_W]);
       end
     end
   end
@@ -528,9 +529,10 @@ module tbl_tx_arb #(
       port_rpos_q <= {NSRC{1'b0}};
     end else begin
       for (rs = 0; rs < NSRC; rs = rs + 1) begin
-        port_def_q[rs]  <= port_next[rs][DEF_W-1:0];
+        port_def_q[rs] <= port_next[rs][DEF_W-1:0];
         port_rpos_q[rs] <= port_next[rs][DEF_W];
-        port_pos_q[rs]  <= port_next[rs][DEF_W+1];
+        port_pos_q[rs] <= port_next[rs][DEF_W+1] |
+            (repl_port_d[SRC_VC[3*rs+:3]] & port_next[rs][DEF_W]);
       end
     end
   end
