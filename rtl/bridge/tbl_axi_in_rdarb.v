@@ -10,6 +10,7 @@ module tbl_axi_in_rdarb (
     input wire [3:0] cl_ok,
     output wire wn_valid,
     output wire [3:0] wn_list,
+    output wire [15:0] wn_hot,
     input wire wn_take,
     input wire [4:0] wn_cost
 );
@@ -23,6 +24,7 @@ module tbl_axi_in_rdarb (
   reg [1:0] cl_ptr_q;
   reg wn_valid_q;
   reg [3:0] wn_list_q;
+  reg [NLIST-1:0] wn_hot_q;
 
   // Find the candidates of each class
   reg [NLIST-1:0] df_pos;
@@ -38,9 +40,9 @@ module tbl_axi_in_rdarb (
   integer p;
   always @* begin
     for (l = 0; l < NLIST; l = l + 1) begin
-      df_pos[l] = !df_q[l][DEF_W-1] && (df_q[l] != {DEF_W{1'b0}});
-      pk_cand[l] = ls_avail[l] && df_pos[l] && cl_ok[l%4] && !(wn_valid_q && (wn_list_q == l[3:0]));
-      df_weight = ls_weight[8*l+:8];
+      df_pos[l]  = !df_q[l][DEF_W-1] && (df_q[l] != {DEF_W{1'b0}});
+      pk_cand[l] = ls_avail[l] && df_pos[l] && cl_ok[l%4] && !wn_hot_q[l];
+      df_weight  = ls_weight[8*l+:8];
       if (df_weight == 8'd0) df_weight = 8'd1;
       // Give each weight unit one 256-byte read per round
       df_quantum[l] = {1'b0, df_weight, 4'd0};
@@ -82,35 +84,46 @@ module tbl_axi_in_rdarb (
 
   wire [1:0] pk_port = cl_port[2*pk_class+:2];
 
-  // Charge the take and top up a class whose backlogged lists are all spent
+  // Top up a class whose backlogged lists are all spent, ahead of the take's charge
+  reg [DEF_W-1:0] df_kept[0:NLIST-1];
   integer k;
+  always @* begin
+    for (k = 0; k < NLIST; k = k + 1) begin
+      df_kept[k] = df_q[k] + (cl_refill[k%4] ? df_quantum[k] : {DEF_W{1'b0}});
+    end
+  end
+
+  // Charge the take
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wn_valid_q <= 1'b0;
       wn_list_q  <= 4'd0;
+      wn_hot_q   <= {NLIST{1'b0}};
       cl_ptr_q   <= 2'd0;
       for (k = 0; k < 4; k = k + 1) df_ptr_q[k] <= 2'd0;
       for (k = 0; k < NLIST; k = k + 1) df_q[k] <= {DEF_W{1'b0}};
     end else if (lc_flush) begin
       wn_valid_q <= 1'b0;
+      wn_hot_q   <= {NLIST{1'b0}};
       for (k = 0; k < NLIST; k = k + 1) df_q[k] <= {DEF_W{1'b0}};
     end else begin
       wn_valid_q <= pk_any;
       wn_list_q  <= {pk_port, pk_class};
+      for (k = 0; k < NLIST; k = k + 1) wn_hot_q[k] <= pk_any && ({pk_port, pk_class} == k[3:0]);
       if (pk_any) begin
         cl_ptr_q <= pk_class + 2'd1;
         df_ptr_q[pk_class] <= pk_port;
       end
       for (k = 0; k < NLIST; k = k + 1) begin
         if (!ls_backlog[k]) df_q[k] <= {DEF_W{1'b0}};
-        else
-          df_q[k] <= df_q[k] - ((wn_take && (wn_list_q == k[3:0])) ? {{(DEF_W - 5) {1'b0}}, wn_cost} :
-              {DEF_W{1'b0}}) + (cl_refill[k%4] ? df_quantum[k] : {DEF_W{1'b0}});
+        else if (wn_take && wn_hot_q[k]) df_q[k] <= df_kept[k] - {{(DEF_W - 5) {1'b0}}, wn_cost};
+        else df_q[k] <= df_kept[k];
       end
     end
   end
 
   assign wn_valid = wn_valid_q;
   assign wn_list  = wn_list_q;
+  assign wn_hot   = wn_hot_q;
 
 endmodule

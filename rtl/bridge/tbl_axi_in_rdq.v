@@ -48,6 +48,10 @@ module tbl_axi_in_rdq (
   reg [8:0] ls_cnt_q[0:NLIST-1];
   reg [7:0] ls_weight_q[0:NLIST-1];
 
+  // Keep each head's beat count and response slots apart, for the issue checks
+  reg [NLIST-1:0] ls_two_q;
+  reg [4:0] ls_cost_q[0:NLIST-1];
+
   // Track the read landing in each port's RAM output
   reg [NPORT-1:0] ld_valid_q;
   reg [1:0] ld_class_q[0:NPORT-1];
@@ -55,6 +59,7 @@ module tbl_axi_in_rdq (
 
   wire wn_valid;
   wire [3:0] wn_list;
+  wire [NLIST-1:0] wn_hot;
 
   wire [ENTRY_W-1:0] eq_entry = {eq_die, eq_blk, eq_start, eq_end, eq_nmsg, eq_msgs};
   wire [3:0] eq_list = {eq_port, eq_class};
@@ -89,6 +94,8 @@ module tbl_axi_in_rdq (
   wire [8*NPORT-1:0] bk_next;
   wire [NPORT-1:0] bk_room;
   wire [ENTRY_W*NPORT-1:0] bk_rdata;
+  wire [4*NPORT-1:0] rd_start;
+  wire [5*NPORT-1:0] rd_end;
 
   genvar g;
   generate
@@ -140,6 +147,9 @@ module tbl_axi_in_rdq (
           .wdata(eq_entry),
           .rdata(bk_rdata[ENTRY_W*g+:ENTRY_W])
       );
+
+      assign rd_start[4*g+:4] = bk_rdata[ENTRY_W*g+314+:4];
+      assign rd_end[5*g+:5]   = bk_rdata[ENTRY_W*g+309+:5];
 
       // Free an entry once its burst has landed in the head
       integer i;
@@ -208,8 +218,15 @@ module tbl_axi_in_rdq (
       ld_idx_q[p]   <= bk_addr[8*p+:8];
     end
     for (k = 0; k < NLIST; k = k + 1) begin
-      if (eq_bypass && (eq_list == k[3:0])) hd_q[k] <= eq_entry;
-      else if (ls_landing[k]) hd_q[k] <= bk_rdata[ENTRY_W*(k/4)+:ENTRY_W];
+      if (eq_bypass && (eq_list == k[3:0])) begin
+        hd_q[k] <= eq_entry;
+        ls_two_q[k] <= !eq_start[3] && (eq_end > 5'd8);
+        ls_cost_q[k] <= eq_end - {1'b0, eq_start};
+      end else if (ls_landing[k]) begin
+        hd_q[k] <= bk_rdata[ENTRY_W*(k/4)+:ENTRY_W];
+        ls_two_q[k] <= !rd_start[4*(k/4)+3] && (rd_end[5*(k/4)+:5] > 5'd8);
+        ls_cost_q[k] <= rd_end[5*(k/4)+:5] - {1'b0, rd_start[4*(k/4)+:4]};
+      end
       if (eq_valid && (eq_list == k[3:0])) ls_weight_q[k] <= eq_weight;
       if (bk_write[k/4] && (eq_list == k[3:0])) begin
         ls_tail_q[k] <= bk_free_head[8*(k/4)+:8];
@@ -233,10 +250,17 @@ module tbl_axi_in_rdq (
     hd_entry = hd_q[wn_list];
   end
 
-  // Charge the response slots of the taken burst
-  wire [4:0] wn_end = hd_entry[313:309];
-  wire [3:0] wn_start = hd_entry[317:314];
-  wire [4:0] wn_cost = wn_end - {1'b0, wn_start};
+  // Select the wanted head's beat count and slots with the one-hot want
+  reg wn_two;
+  reg [4:0] wn_cost;
+  always @* begin
+    wn_two  = 1'b0;
+    wn_cost = 5'd0;
+    for (k = 0; k < NLIST; k = k + 1) begin
+      wn_two  = wn_two || (wn_hot[k] && ls_two_q[k]);
+      wn_cost = wn_cost | (wn_hot[k] ? ls_cost_q[k] : 5'd0);
+    end
+  end
 
   tbl_axi_in_rdarb u_arb (
       .clk       (clk),
@@ -248,17 +272,23 @@ module tbl_axi_in_rdq (
       .cl_ok     (is_class_ok),
       .wn_valid  (wn_valid),
       .wn_list   (wn_list),
+      .wn_hot    (wn_hot),
       .wn_take   (wn_taken),
       .wn_cost   (wn_cost)
   );
 
+  // Leave the end slot to the per-list copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] hd_unused_end = hd_entry[313:309];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign is_want  = wn_valid;
   assign is_port  = wn_list[3:2];
   assign is_class = wn_list[1:0];
-  assign is_two   = !wn_start[3] && (wn_end > 5'd8);
+  assign is_two   = wn_two;
   assign is_die   = hd_entry[365:358];
   assign is_blk   = hd_entry[357:318];
-  assign is_start = wn_start;
+  assign is_start = hd_entry[317:314];
   assign is_nmsg  = hd_entry[308:304];
   assign is_msgs  = hd_entry[303:0];
 

@@ -154,15 +154,22 @@ module tbl_axi_in_txn (
       {5'd0, rq_abort_rows[3:0]} + {5'd0, rq_abort_rows[7:4]} + {5'd0, rq_abort_rows[11:8]} +
       {5'd0, rq_abort_rows[15:12]} + {8'd0, ab2_write};
 
-  // Keep the bank of the next free index in a flop, since the descriptor read steers around it
-  reg [1:0] fl_bank_q;
-  wire [7:0] fl_rd_next = fl_rd_q + fl_take[7:0];
-  reg [1:0] fl_bank_next;
+  // Look up the banks of the next four free indices, returns included, ahead of the take
+  reg [1:0] fl_bank_at[0:3];
+  reg [7:0] fl_at;
+  integer j;
   always @* begin
-    fl_bank_next = fl_mem_q[fl_rd_next][1:0];
-    if (rt_any && (fl_wr_q == fl_rd_next)) fl_bank_next = rt_i0[1:0];
-    if (rt_any && rt_2 && (fl_wr_q + 8'd1 == fl_rd_next)) fl_bank_next = rt_i1[1:0];
+    for (j = 0; j < 4; j = j + 1) begin
+      fl_at = fl_rd_q + j[7:0];
+      fl_bank_at[j] = fl_mem_q[fl_at][1:0];
+      if (rt_any && (fl_wr_q == fl_at)) fl_bank_at[j] = rt_i0[1:0];
+      if (rt_any && rt_2 && (fl_wr_q + 8'd1 == fl_at)) fl_bank_at[j] = rt_i1[1:0];
+    end
   end
+
+  // Keep the bank of the next free index in a flop, since the descriptor read steers around it
+  reg  [1:0] fl_bank_q;
+  wire [1:0] fl_bank_next = fl_bank_at[fl_take[1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fl_bank_q <= 2'd0;
@@ -172,13 +179,8 @@ module tbl_axi_in_txn (
   assign fl_head_bank = fl_bank_q;
 
   // Keep the bank of the index after the head as well, for the descriptor pick
-  reg [1:0] fl_bank_after_q;
-  reg [1:0] fl_bank_after_next;
-  always @* begin
-    fl_bank_after_next = fl_mem_q[fl_rd_next+8'd1][1:0];
-    if (rt_any && (fl_wr_q == fl_rd_next + 8'd1)) fl_bank_after_next = rt_i0[1:0];
-    if (rt_any && rt_2 && (fl_wr_q + 8'd1 == fl_rd_next + 8'd1)) fl_bank_after_next = rt_i1[1:0];
-  end
+  reg  [1:0] fl_bank_after_q;
+  wire [1:0] fl_bank_after_next = fl_bank_at[fl_take[1:0]+2'd1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fl_bank_after_q <= 2'd1;
