@@ -170,10 +170,8 @@ def simulate(args, test):
                "+verilator+rand+reset+2", "+verilator+error+limit+1000"] + [
                    p for p in test["plusargs"] if p.startswith("+")]
         if args.coverage:
-            data = os.path.join(args.build, "cov_%s.dat" % test["name"])
-            if os.path.exists(data):
-                os.remove(data)
-            cmd.append("+verilator+coverage+file+%s" % data)
+            cmd.append("+verilator+coverage+file+%s" % os.path.join(
+                args.build, "cov_%s.dat" % test["name"]))
     else:
         cmd = shlex.split(args.house_run) + [
             "-f", test["flist"], "--top", test["top"], "--seed", seed_value,
@@ -277,6 +275,13 @@ def main():
              if re.search(args.only, t["name"]) and (not args.sim or t["sim"] == args.sim)]
     known = {row[0]: " ".join(row[1:]) for row in read_table(KNOWN_LIST)}
     os.makedirs(args.build, exist_ok=True)
+
+    # Remove the coverage data of earlier runs, so that a test that fails to build leaves none
+    if args.coverage:
+        for test in tests:
+            data = os.path.join(args.build, "cov_%s.dat" % test["name"])
+            if test["sim"] == "verilator" and os.path.exists(data):
+                os.remove(data)
 
     # Take the estimates from the last run, or from the wall limits
     times_file = os.path.join(args.build, "times.json")

@@ -18,6 +18,7 @@ TARGET = 90.0
 LABELS = {"line": "lines", "branch": "branches"}
 EXCLUSIONS = os.path.join(HERE, "exclusions.txt")
 COVER_POINTS = os.path.join(HERE, "cover_points.txt")
+PASS_RULE = [r"^\S+: (PASS|\d+ checks, 0 errors)\s*$", r"%Error|Assertion failed|: FAIL\b"]
 
 # Units by source file, first match wins
 UNITS = [
@@ -132,6 +133,11 @@ def main():
         log = os.path.join(args.build, "%s_verilator.log" % test["name"])
         if os.path.exists(log):
             logs.append(log)
+            closing, broken = run_tests.scan(log, PASS_RULE)
+            if (closing is None or broken is not None) and test["name"] not in known:
+                failures.append("%s failed" % test["name"])
+        else:
+            failures.append("no log from %s" % test["name"])
         if os.path.exists(dat):
             data.append(dat)
         elif test["name"] in known:
