@@ -309,6 +309,181 @@ reach an event and does not is reported as a failure.
 * the row-write queue holding more than four rows
 * a NAK, a replay timeout, a replay restarted, a sync rejected
 
+Code coverage
+-------------
+
+``make test`` builds every Verilator testbench with line coverage and writes the
+coverage data of each Verilator test to ``build/tests/``. ``make coverage`` then
+merges the data of that run with ``verilator_coverage`` and prints the line and
+branch figures of each unit and of the whole design against the target of 90%,
+the largest blocks that no test reached, and the count of every cover point of
+the test plan, taken from the logs of the same run. The annotated sources of
+each unit are written to ``build/coverage/<unit>/``, where a line whose points
+were all missed is marked with ``%`` and a line with some missed points with
+``~``. To report on part of a run, call
+``dv/coverage/report.py`` with ``--only`` and a regular expression on the test
+names.
+
+``make coverage`` fails when a Verilator test failed or left no log or no
+coverage data, when the lines or the branches of the whole design fall below
+90%, when an exclusion no longer matches its source, and when a cover point was
+never reached or is counted by no testbench. A test listed in
+``dv/tests/known_failures.txt`` is reported and does not fail the target. A test
+that stops on ``$stop`` writes no coverage data, so the lines that only such a
+test reaches are missing from the figures. The runner removes the data of every
+test it is about to run, so a test that fails to build leaves no stale data
+behind. The figures are printed before the verdict.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Only the files under ``rtl/`` are counted. The testbenches, the bound checkers,
+the slot monitor and the RAM models are built without coverage points
+(``dv/coverage/coverage.vlt``). Verilator records two kinds of point, and the
+report keeps them apart:
+
+==========  ===================================================================
+Kind        Point
+==========  ===================================================================
+line        a run of procedural statements: the body of an ``always``,
+            ``initial`` or function block, each arm of an ``if``-``else``
+            chain and each item of a ``case`` statement
+branch      each outcome of a decision without statements of its own: taken
+            and not taken for an ``if`` without ``else``, and both sides of a
+            conditional operator, in continuous assignments too
+==========  ===================================================================
+
+A point is covered when any test executes it at least once. The points of one
+source position are taken together over every instance and every build, so a
+line that only the switch-port build uses counts once. Continuous assignments
+without a conditional operator carry no point, so six files that hold only
+instances and such assignments have none (``tbl_link``, ``tbl_tx_packer``,
+``tbl_axi_in``, ``tbl_axi_out_rsp``, ``tbl_endpoint`` and ``tbl_switch_port``).
+Toggle, expression and FSM coverage are not collected.
+
+Exclusions
+~~~~~~~~~~
+
+Only code that no simulation can execute by design is excluded. The list is
+``dv/coverage/exclusions.txt``, where each entry names its file, the texts that
+open and close the excluded lines, and the reason.
+
+=============================================  ===============================================
+Code                                           Reason
+=============================================  ===============================================
+``crc_shift`` and ``crc_mask`` in              Both functions are evaluated during elaboration
+``tbl_crc32_step``                             to build constant masks, so no simulation
+                                               executes them.
+the ``default`` arm of the next-state case     The state register leaves reset one-hot and
+in ``tbl_link_ctrl``                           every other arm sets exactly one bit, so no
+                                               state reaches the default.
+the ``clear`` arm of the ring form of          Every instance of the ring form ties ``clear``
+``tbl_axi_out_fifo``                           low. Only the shift form is cleared on a flush.
+=============================================  ===============================================
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/coverage/cover_points.txt`` maps each cover point above to the log line
+that counts it, and the report sums each count over the logs of the run.
+A point whose count is zero over the whole run was never reached, and a point
+that no log line counts cannot be checked. Both fail the target. The flit
+types are counted on the channel, in both directions. No testbench prints a
+count yet for these points of the list above:
+
+* every slot kind, and flits with three 64-byte writes
+* both pools charged, a VC at its cap, the shared pool empty
+* two grants in one cycle, and two grants on one pool in one cycle
+* merged HBM bursts, a class at its outstanding limit, staging full
+* the row-write queue holding more than four rows
+* a NAK, a replay timeout and a replay restarted
+
+Some of them are the aim of a directed test (``pool_empty_at_cap`` drives two
+VCs to their caps and fills the shared pool), but these tests print no count,
+so the report still lists the points as not counted.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the tree as committed with the steps of
+``make test`` and ``make coverage``, but not by one run of them. The unit tests
+and one test of each top-level testbench ran through
+``dv/run_tests.py --coverage``, the other Verilator tests of the two top-level
+testbenches ran from the same coverage builds with the plusargs of their lines
+in ``dv/tests/tests.txt``, and ``dv/coverage/report.py`` merged the data of all
+73 Verilator tests. Every test passed except ``lossy_replay_credit``, the known
+failure, which stops before it writes its data.
+
+===========  ==================  ==================
+Unit         Lines               Branches
+===========  ==================  ==================
+ram          1 of 1              2 of 2
+link_ctrl    15 of 15            14 of 14
+rx           62 of 62            80 of 80
+rxbuf        153 of 153          102 of 102
+credit       94 of 94            40 of 42
+tx_packer    207 of 207          232 of 232
+replay       13 of 13            34 of 34
+axi_in       170 of 170          395 of 398
+axi_out      181 of 181          288 of 288
+apb_regs     31 of 31            44 of 44
+sw_egress    15 of 15            38 of 38
+all          942 of 942 (100%)   1,269 of 1,274 (99.6%)
+===========  ==================  ==================
+
+Counted per instance, as ``verilator_coverage`` counts them, the figures are
+99.1% of 3,156 line points and 99.1% of 4,082 branch points. The unit tests
+alone reach every line and 99.3% of the branches of the units they build. The five branch points
+that no test reached are these:
+
+=================================  =================================================
+Point                              Case that would reach it
+=================================  =================================================
+``tbl_credit_ret``, the saturated  more than 255 slots freed on one VC and pool
+count of a credit pair             before the pair is reported, for example a
+                                   ``credit`` unit case that frees a large burst
+                                   while credit flits are held back
+``tbl_credit_ret``, the age         a pair left unreported for 255 cycles, for
+counter held at its maximum        example the same case with the transmit side
+                                   busy for that long
+``tbl_axi_in_txn``, the second     two rows retired in one cycle while the free
+retired row written to the head    list holds exactly one entry, in the ``axi_in``
+of the free list                   unit test
+``tbl_axi_in_req``, a data slot    a slot past the strobe slots of a header that
+past the strobes that is not       does not carry write data; this may be
+written (two points)               unreachable, and is not excluded
+=================================  =================================================
+
+Of the cover points, every counted one was reached, and the 14 listed above as
+not counted fail the target.
+
+Cost
+~~~~
+
+Coverage points cost little where the testbench dominates the time and more in
+the small unit testbenches. The table gives CPU seconds on the shared 8-core
+machine at a load of 30 to 70, where repeated runs differ by up to 40%. Both
+builds of a testbench ran at the same time, and the runs alternated.
+
+=====================================  ========  ========
+Step                                   Plain     Coverage
+=====================================  ========  ========
+``tb_tx_packer`` model generation      9.4       8.2
+``tb_tx_packer`` compile, one job      116       172
+``tx_packer`` run, median of six       10.5      13.7
+``tb_endpoint`` model generation       338       262
+``tb_endpoint`` compile, two jobs      2,391     2,289
+``uc1_random_l200`` run, two each      17.4,     19.0,
+                                       21.8      19.2
+=====================================  ========  ========
+
+The endpoint build and its runs show no cost above the noise. Most of the
+endpoint build goes to the test program, which carries no points.
+The unit testbenches cost about 50% more to compile and 30% more to run. The
+endpoint build and runs are the largest part of the Verilator work in
+``make test``, so ``make test`` builds with coverage always, and ``make coverage``
+only merges and reports, rather than building a second set of models.
+
 Protocol models
 ---------------
 
