@@ -18,6 +18,7 @@ TARGET = 90.0
 LABELS = {"line": "lines", "branch": "branches"}
 EXCLUSIONS = os.path.join(HERE, "exclusions.txt")
 COVER_POINTS = os.path.join(HERE, "cover_points.txt")
+PASS_RULE = [r"^\S+: (PASS|\d+ checks, 0 errors)\s*$", r"%Error|Assertion failed|: FAIL\b"]
 
 # Units by source file, first match wins
 UNITS = [
@@ -112,7 +113,7 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage_tests"),
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"),
                         help="folder of the test run, with its data files and logs")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -132,6 +133,11 @@ def main():
         log = os.path.join(args.build, "%s_verilator.log" % test["name"])
         if os.path.exists(log):
             logs.append(log)
+            closing, broken = run_tests.scan(log, PASS_RULE)
+            if (closing is None or broken is not None) and test["name"] not in known:
+                failures.append("%s failed" % test["name"])
+        else:
+            failures.append("no log from %s" % test["name"])
         if os.path.exists(dat):
             data.append(dat)
         elif test["name"] in known:
@@ -255,7 +261,8 @@ def main():
     for state, value in (("counted by no testbench", None), ("never reached", 0)):
         names = [name for name, _ in cover_table if counts[name] == value]
         if names:
-            failures.append("%d cover points %s: %s" % (len(names), state, ", ".join(names)))
+            failures.append("%d cover point%s %s: %s" % (
+                len(names), "s" if len(names) > 1 else "", state, ", ".join(names)))
 
     for failure in failures:
         print("coverage: FAIL, %s" % failure)
