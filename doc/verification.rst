@@ -23,7 +23,9 @@ latency of 200 to 400 cycles in each direction. The channel can corrupt one flit
 in N by flipping a bit and can drop bursts of flits. Each endpoint has four AXI4
 requester models that issue random 64 to 256 byte reads and writes with random
 IDs, QoS, burst types and backpressure, and an HBM model with random latency
-that reorders responses across IDs.
+that reorders responses across IDs. Each requester, HBM and channel model draws
+from a random stream of its own, seeded from ``+seed`` and the model's number,
+so that two seeds give different stimulus in every model.
 
 The reference model is a transaction-level model of the peer's memory and of
 the ordering rules of the specification. Every read returns the bytes its peer's

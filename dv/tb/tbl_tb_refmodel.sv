@@ -277,9 +277,20 @@ package tbl_tb_ref;
     return value;
   endfunction
 
+  // Scramble a 64-bit value with the splitmix64 finalizer
+  function automatic bit [63:0] mix64(bit [63:0] value);
+    value += 64'h9E37_79B9_7F4A_7C15;
+    value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return value ^ (value >> 31);
+  endfunction
+
+  // Offset each seed's streams by a scrambled distance from seed 1. Adding the bare seed
+  // let bit 0 cancel, so seeds 1 and 2 shared every even stream. Seed 1 keeps its streams.
   function automatic bit [63:0] rng_seed(int stream);
     bit [63:0] state;
-    state = (64'(seed_value()) + 64'h9E37_79B9_7F4A_7C15 * 64'(stream + 1)) | 64'h1;
+    state = 64'h1 + mix64(64'(seed_value())) - mix64(64'h1);
+    state = (state + 64'h9E37_79B9_7F4A_7C15 * 64'(stream + 1)) | 64'h1;
     for (int i = 0; i < 4; i++) void'(rng_next(state));
     return state;
   endfunction
