@@ -58,7 +58,8 @@ standalone credit flits                 <= 1%    ``uc5_credit`` at L = 200 and L
 freed slot to credit at the sender      <= 64 +  ``uc5_credit`` at L = 200 and L = 400
                                         L
 each port's share under 1:1:2:4         +-3%     ``uc4_weights_writes`` and ``uc4_weights_reads``
-                                                 at L = 200 and L = 400
+                                                 at L = 200 and L = 400, and
+                                                 ``uc4_weights_reads_mixed``
 other ports and VCs under isolation     >= 95%   ``uc3_rready`` and ``uc3_hbm_stall`` at
                                                  L = 200 and L = 400
 ======================================  =======  ==============================================
@@ -381,6 +382,12 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
      - ``PORT_WEIGHT`` 0x04020101
      - The same with 256 B aligned reads and their R bytes, reported against
        the same target.
+   * - ``uc4_weights_reads_mixed``
+     - 200
+     - ``PORT_WEIGHT`` 0x04020101 on instance 0, 0x01010204 on instance 1
+     - The reads of ``uc4_weights_reads`` with the responder's own weights
+       at 4:2:1:1. A read request carries its requester's weight, so the
+       shares must still follow 1:1:2:4.
    * - ``class_stall_staging``
      - 200
      - reset values: ``CLASS_LIMIT`` 256

@@ -380,8 +380,8 @@
     $display("FIGURE %s: %0d of 9 shares (3 ports, 6 VCs) below target", test_name, iso_misses);
   endtask
 
-  // Use case 4: four saturated ports of one class with port weights 1:1:2:4
-  task automatic test_iso_weights(bit writes, int window);
+  // Use case 4: four saturated ports of one class, weights 1:1:2:4 at the requester
+  task automatic test_iso_weights(bit writes, int window, bit [31:0] responder_weight);
     int weight[NUM_PORT] = '{1, 1, 2, 4};
     longint bytes[NUM_MASTER];
     longint held[NUM_PORT];
@@ -391,6 +391,11 @@
     reset_both(20);
     bring_up();
     iso_program('{default: ISO_SHARED_SLOTS}, '{default: 256}, 32'h0402_0101);
+    if (responder_weight != 32'h0402_0101) begin
+      apb_write(1, ISO_REG_PORT_WEIGHT, responder_weight);
+      $display("%s settings: PORT_WEIGHT %h on instance 1, the responder", test_name,
+               responder_weight);
+    end
     $display("%s: instance 0 ports 0 to 3 send saturated 256 B aligned %s on class 0", test_name,
              writes ? "full writes" : "reads");
     $display("%s: a port's share is its %s bytes over all four ports' in %0d cycles", test_name,
