@@ -275,9 +275,9 @@ Test                           Case and the events counted
                                for 300 cycles four times; syncs sent right after a credit flit
 ``credit_flit_single_index``   ``CREDIT_CFG`` 0x00010001 and the same HBM holds; every credit flit
                                checked against the freed counts, and those with one pair
-                               counted. A credit flit is sent only when more than four pairs
-                               are due (design description, Credits), so a single pair is not
-                               reached and is not required
+                               counted. A credit flit is sent only when more pairs are due
+                               than slot 0 carries, and it carries every pending pair, so no
+                               register setting makes a single pair legal. It is not required
 ``sync_frees_in_draw_cycle``   a sync every 4 flits under random traffic and the same HBM holds;
                                syncs with a free in the cycle after their sample
 ``sync_reject_forged``         three forged sync values 1->0; ``CNT_SYNC`` of instance 0 reads 3,
