@@ -155,7 +155,14 @@ Test                       Scenario
 ``lossy_sync_corrupt``     sync flits corrupted three in a row, eight times
 ``lossy_wrap``             sequence numbers and credit counters wrap, with a loss burst
                            at the wrap
-``lossy_replay_credit``    a replay starting while a standalone credit flit is due
+``lossy_replay_credit``    a replay starting while a standalone credit flit is due.
+                           Instance 0 sends 64-byte writes and instance 1 64-byte reads,
+                           ``CREDIT_CFG`` is 0x00010001, and HBM 0 and HBM 1 are held
+                           in turn for 1,500 cycles. After each release the data flit
+                           that follows each of the next eight credit flits is dropped in
+                           both directions. At least one credit flit must leave during a
+                           replay or within four flits after it, and at least one credit
+                           flit must be corrupted
 ``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
                            the initial credit exchange and new traffic
 ``reset_both``             both instances reset at once and 100 cycles apart

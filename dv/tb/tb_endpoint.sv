@@ -1103,22 +1103,34 @@ module tb_endpoint;
       end
       "replay_credit": begin
         set_loss(1000, 0);
-        write_both(REG_CREDIT_CFG, 32'h0004_0002);
+
+        // Send 64 B writes from instance 0 and 64 B reads from instance 1, so that instance 0
+        // frees one-slot read requests and write responses on many (VC, pool) pairs while the
+        // direction 0->1 carries the data. With every freed slot due at once, that is more
+        // pairs than slot 0 carries, and standalone credit flits follow one another on 0->1.
+        for (int m = 0; m < NUM_MASTER; m++) begin
+          iso_requester(m, (m < NUM_PORT) ? 100 : 0, 64, -1);
+          mcfg[m].target = per_port;
+        end
+        write_both(REG_CREDIT_CFG, 32'h0001_0001);
         fork
           begin
-            for (int k = 0; k < 6; k++) begin
+            for (int k = 0; k < 12; k++) begin
               wait_cycles(1500);
-              $display("[cycle %0d] holding HBM 1 to build up freed slots", cycle);
-              hcfg[1].ready_pct = 0;
+              $display("[cycle %0d] holding HBM %0d to build up freed slots", cycle, k % 2);
+              hcfg[k%2].ready_pct = 0;
               wait_cycles(1500);
-              hcfg[1].ready_pct = 90;
-              wait_cycles(20 + 10 * k);
+              hcfg[k%2].ready_pct = 90;
               if (ccfg[0].corrupt_one_in == 0) break;
-              $display("[cycle %0d] HBM 1 released, dropping data flits on both directions", cycle);
-              ccfg[0].drop_now = 1'b1;
-              ccfg[1].drop_now = 1'b1;
+
+              // Drop the next data flit after each of the next credit flits on both directions
+              $display(
+                  "[cycle %0d] HBM %0d released, dropping the data flit after each of the next 8 credit flits on both directions",
+                  cycle, k % 2);
+              for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 8;
               if (k % 2 == 1) corrupt_next(8'h04, 1, 1000);
             end
+            for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 0;
           end
         join_none
       end
@@ -1182,6 +1194,8 @@ module tb_endpoint;
                cstat[d].wrap_bursts
                ));
       "replay_credit": begin
+        $display("FIGURE %s: %0d and %0d data flits dropped right after a credit flit", test_name,
+                 cstat[0].credit_drops, cstat[1].credit_drops);
         if (cstat[0].credit_near_replay + cstat[1].credit_near_replay == 0)
           fail("no credit flit was sent during or right after a replay: corner not reached");
         if (cstat[0].corrupted_type[2] + cstat[1].corrupted_type[2] == 0)
@@ -1950,7 +1964,7 @@ module tb_endpoint;
       "uc2_lossy": txns = 1000;
       "lossy_sync_corrupt": txns = 800;
       "lossy_wrap": txns = 1200;
-      "lossy_replay_credit": txns = 800;
+      "lossy_replay_credit": txns = 2400;
       "reset_one_side": txns = 300;
       "reset_both": txns = 300;
       "reset_midflit": txns = 300;

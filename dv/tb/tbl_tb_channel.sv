@@ -32,6 +32,7 @@ module tbl_tb_channel #(
   int                corrupt_bit;
   int                drop_left = 0;
   bit     [  2047:0] forge_delta;
+  bit                credit_seen = 1'b0;
 
   // Sender state seen at the transmit side
   bit     [2047:128] sent_payload              [ 1024];
@@ -290,7 +291,15 @@ module tbl_tb_channel #(
           ) == 0)) begin
         drop_left = ccfg[DIR].drop_burst - 1;
         ccfg[DIR].drop_now = 1'b0;
+      end else if (credit_seen && ccfg[DIR].drop_after_credit > 0 && tx_data[2:0] == 3'd1) begin
+        drop_left   = 0;
+        credit_seen = 1'b0;
+        ccfg[DIR].drop_after_credit--;
+        cstat[DIR].credit_drops++;
       end else drop_left = -1;
+
+      // Drop the first data flit after a standalone credit flit on demand
+      if (tx_data[2:0] == 3'd2) credit_seen = ccfg[DIR].drop_after_credit > 0;
 
       // Corrupt only the chosen flit types, and every one of them during a forced run
       if (!ccfg[DIR].corrupt_types[tx_data[2:0]]) corrupt_flit = 1'b0;

@@ -112,6 +112,7 @@ package tbl_tb_ref;
     bit check_format;
     int forge_sync;
     bit drop_init_open;
+    int drop_after_credit;
   } chan_cfg_t;
 
   typedef struct packed {
@@ -144,6 +145,7 @@ package tbl_tb_ref;
     int             sync_run_max;
     int             forged;
     int             init_open_dropped;
+    int             credit_drops;
   } chan_stat_t;
 
   master_cfg_t mcfg[NUM_MASTER];
@@ -195,6 +197,7 @@ package tbl_tb_ref;
     c.check_format = 1'b1;
     c.forge_sync = 0;
     c.drop_init_open = 1'b0;
+    c.drop_after_credit = 0;
     return c;
   endfunction
 
