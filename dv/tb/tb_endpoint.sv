@@ -44,6 +44,7 @@ module tb_endpoint;
   string test_name = "uc1_random";
   longint watchdog = 0;
   int txns = 0;
+  int share_window = 100000;
   int reset_errors = 0;
 
   // Payload slots by cause, as the slot monitor counts them
@@ -1998,6 +1999,7 @@ module tb_endpoint;
     endcase
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("window=%d", share_window));
     $display("%s: seed %0d, latency %0d, %0d transactions per port, watchdog %0d cycles",
              test_name, seed_value(), latency, txns, watchdog);
 
@@ -2024,9 +2026,9 @@ module tb_endpoint;
       "lossy_timeout": test_timeout(txns);
       "uc3_rready": test_iso_rready(20000);
       "uc3_hbm_stall": test_iso_hbm_stall(20000);
-      "uc4_weights_writes": test_iso_weights(1'b1, 100000, 32'h0402_0101);
-      "uc4_weights_reads": test_iso_weights(1'b0, 100000, 32'h0402_0101);
-      "uc4_weights_reads_mixed": test_iso_weights(1'b0, 100000, 32'h0101_0204);
+      "uc4_weights_writes": test_iso_weights(1'b1, share_window, 32'h0402_0101);
+      "uc4_weights_reads": test_iso_weights(1'b0, share_window, 32'h0402_0101);
+      "uc4_weights_reads_mixed": test_iso_weights(1'b0, share_window, 32'h0101_0204);
       "pool_empty_at_cap": test_iso_pool_empty(10000);
       "pool_contention": test_iso_pool_contention(txns, 8000);
       "sync_above_half_range": test_sync_above_half(txns);
