@@ -569,12 +569,12 @@ The flit capacity used is the share of payload slots that the slot monitor
 counts as new message slots, over a window that closes when the first source
 has sent its messages. The other payload slots are printed by cause.
 
-In ``sw_uc3_ready_low`` a baseline window runs all eight VCs of instance 0 at
-saturation with every sink ready. The fair share of a VC is the baseline's total
-of delivered message slots divided by the seven VCs that still run, because all
-weights are equal. Each running VC must deliver at least 95% of its fair share
-in a window of the same length with VC 2 stalled. Each VC's rate is also printed
-against its own baseline rate. The stalled VC's occupancy
+In ``sw_uc3_ready_low`` a first window runs the other seven VCs of instance 0
+at saturation with every sink ready and the source of VC 2 idle. As in the
+endpoint's use case 3, the fair share of a VC is the message slots it delivers
+in that window. VC 2 then starts with its sink held, and each running VC must
+deliver at least 95% of its fair share in a window of the same length. The
+stalled VC's occupancy
 (``peak_vc``) must not exceed its reserved pool plus its cap (576 slots), and
 must reach the cap, or the test fails.
 

@@ -834,26 +834,24 @@ module tb_switch;
 
   // Use case 3: one consumer stalls while the other VCs run
   task automatic test_uc3(int stalled, int cap, int window);
-    longint base_total = 0, base_slots[NUM_VC], stall_slots[NUM_VC];
-    bit [NUM_VC-1:0] others;
-    real fair;
+    longint base_slots[NUM_VC], stall_slots[NUM_VC];
+    real share;
     set_sinks(100);
     set_gaps(0);
     reset_both(20);
     bring_up();
     apb_write(0, REG_VC_CAP + 12'(4 * stalled), 32'(cap));
 
-    // Baseline with no stall: the rate every VC reaches together
-    saturate_window("baseline", 2'b01, '1, 1500, window);
-    for (int v = 0; v < NUM_VC; v++) begin
-      base_slots[v] = window_slots[0][v];
-      base_total += base_slots[v];
-    end
-    report_slots("uc3 baseline", 0, 1'b0);
+    // Measure each VC's fair share with the stalled VC's source idle
+    saturate_window($sformatf("fair share, VC %0d idle", stalled), 2'b01, ~NUM_VC'(1 << stalled),
+                    1500, window);
+    for (int v = 0; v < NUM_VC; v++) base_slots[v] = window_slots[0][v];
+    report_slots("uc3 fair share", 0, 1'b0);
 
-    // Hold one VC's consumer at instance 1 and measure the others
+    // Hold one VC's consumer at instance 1, start its source and measure the others
     $display("[cycle %0d] holding stream ready low on VC %0d of instance 1", cycle, stalled);
     kcfg[1][stalled].hold = 1'b1;
+    start_sources(2'b01, NUM_VC'(1 << stalled), 1 << 28);
     wait_cycles(3000);
     open_window();
     wait_cycles(window);
@@ -881,15 +879,14 @@ module tb_switch;
       fail($sformatf(
            "stalled VC %0d delivered %0d slots with its ready low", stalled, stall_slots[stalled]));
 
-    // Fair share: the baseline's total rate split evenly over the VCs still running
-    fair = real'(base_total) / real'(NUM_VC - 1);
+    // Compare each running VC with its own slots in the fair-share window
     for (int v = 0; v < NUM_VC; v++) begin
       if (v == stalled) continue;
+      share = percent(stall_slots[v], base_slots[v]);
       $display(
-          "FIGURE uc3 VC %0d: %0d slots in %0d cycles with VC %0d stalled (%0.2f%% of its own baseline of %0d), fair share %0.0f: %0.2f%% of fair share, target >= %0.0f%%: %s",
-          v, stall_slots[v], window, stalled, percent(stall_slots[v], base_slots[v]),
-          base_slots[v], fair, 100.0 * real'(stall_slots[v]) / fair, FAIR_SHARE_TARGET,
-          (100.0 * real'(stall_slots[v]) / fair >= FAIR_SHARE_TARGET) ? "met" : "MISS");
+          "FIGURE uc3 VC %0d: %0d slots in %0d cycles with VC %0d stalled, fair share %0d slots (VC %0d idle): %0.2f%% of fair share, target >= %0.0f%%: %s",
+          v, stall_slots[v], window, stalled, base_slots[v], stalled, share, FAIR_SHARE_TARGET,
+          (base_slots[v] > 0 && share >= FAIR_SHARE_TARGET) ? "met" : "MISS");
     end
 
     // Release the stalled consumer and let everything arrive
