@@ -262,6 +262,14 @@ The channel model can also forge a sync value with a good CRC, drop the open
 init flits of one direction, and count the flits a reset cuts between their
 beats and the longest run of lost sync flits.
 
+In the endpoint testbench the channel model also checks the weight field of
+every header. A read request must carry its requester's ``PORT_WEIGHT`` byte
+for its source port in bits [103:96], from the last write of that register or
+the write before it, and a weight of 0 may be sent as 0 or 1. Every other
+header must carry zero there, and every header must carry zero in bits
+[127:104]. The first wrong fields are printed, and their count fails the test
+when it ends.
+
 Link protocol cases
 ~~~~~~~~~~~~~~~~~~~
 

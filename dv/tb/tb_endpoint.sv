@@ -17,6 +17,7 @@ module tb_endpoint;
   localparam bit [31:0] ID_VALUE = 32'h5442_4C01;
   localparam bit [11:0] REG_CREDIT_CFG = 12'h070;
   localparam bit [11:0] REG_SYNC_INTERVAL = 12'h074;
+  localparam bit [11:0] REG_PORT_WEIGHT = 12'h028;
   localparam int IRQ_CRC = 0;
   localparam int IRQ_LINK_FAIL = 6;
   localparam int IRQ_PEER_RESET = 7;
@@ -339,7 +340,8 @@ module tb_endpoint;
     );
 
     tbl_tb_channel #(
-        .DIR(i)
+        .DIR(i),
+        .WEIGHT_FIELD(1'b1)
     ) u_channel (
         .clk(clk),
         .tx_rst_n(rst_n[i]),
@@ -384,6 +386,9 @@ module tb_endpoint;
       end
     end
 
+    // Return the recorded port weights to their reset value
+    always @(posedge clk) if (rst_n[i] === 1'b0) reset_port_weight(i);
+
     // Copy the slot monitor's counters of this instance every cycle
     slot_count_t slots_now;
     longint freed_now[8][2];
@@ -417,6 +422,7 @@ module tb_endpoint;
   task automatic apb_write(int inst, bit [11:0] addr, bit [31:0] data);
     if (inst == 0) g_inst[0].u_apb.write(addr, data);
     else g_inst[1].u_apb.write(addr, data);
+    if (addr == REG_PORT_WEIGHT) note_port_weight(inst, data);
   endtask
 
   function automatic longint apb_done_cycle(int inst);
@@ -535,6 +541,9 @@ module tb_endpoint;
         strobe1, strobe2, continued);
     $display("COVER flits: %0d idle, %0d data, %0d credit, %0d sync, %0d init", flit_type[0],
              flit_type[1], flit_type[2], flit_type[3], flit_type[4]);
+    $display("COVER read request weight fields: %0d and %0d checked, %0d and %0d wrong",
+             cstat[0].weights_checked, cstat[1].weights_checked, cstat[0].weight_errors,
+             cstat[1].weight_errors);
     if (!required) return;
     if (req_cover.wrap == 0 || req_cover.narrow == 0 || req_cover.partial == 0 ||
         req_cover.class_change == 0)
@@ -562,6 +571,14 @@ module tb_endpoint;
   endfunction
 
   task automatic finish(string reason);
+    for (int d = 0; d < NUM_INST; d++)
+      if (cstat[d].weight_errors > 0)
+        fail($sformatf(
+             "channel %0d: %0d headers with a wrong weight field (of %0d read requests checked)",
+             d,
+             cstat[d].weight_errors,
+             cstat[d].weights_checked
+             ));
     if (errors == 0 && reason == "") begin
       $display("%s: PASS", test_name);
       $finish;

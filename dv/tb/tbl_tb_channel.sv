@@ -1,7 +1,8 @@
 // PCS and channel model
 
 module tbl_tb_channel #(
-    parameter int DIR = 0
+    parameter int DIR = 0,
+    parameter bit WEIGHT_FIELD = 1'b0
 ) (
     input  logic          clk,
     input  logic          tx_rst_n,
@@ -184,6 +185,46 @@ module tbl_tb_channel #(
     cstat[DIR].replayed_flits++;
   endfunction
 
+  // Print the first wrong weight fields; the test fails on their count when it ends
+  function automatic void weight_error(string msg);
+    cstat[DIR].weight_errors++;
+    if (cstat[DIR].weight_errors <= 4)
+      $display("WEIGHT [cycle %0d] channel %0d: %s", cycle, DIR, msg);
+  endfunction
+
+  // Check the port weight field of every header in a data flit
+  function automatic void check_weights(bit [2047:0] flit);
+    bit [127:0] header;
+    bit [7:0] weight;
+    bit known;
+    int port;
+    for (int s = 1; s < 16; s++) begin
+      if (flit[64+2*(s-1)+:2] != 2'd1) continue;
+      header = flit[128*s+:128];
+      weight = header[103:96];
+      port   = int'(header[13:12]);
+      if (header[127:104] != 0)
+        weight_error($sformatf("header of opcode %0d sets bits [127:104]", header[1:0]));
+      if (header[1:0] != 2'd0) begin
+        if (weight != 0)
+          weight_error($sformatf("header of opcode %0d carries weight %0d", header[1:0], weight));
+        continue;
+      end
+      cstat[DIR].weights_checked++;
+      known = weight_matches(weight, port_weight[DIR], port);
+      known |= weight_matches(weight, port_weight_before[DIR], port);
+      if (!known)
+        weight_error($sformatf(
+                     "read request of port %0d tag %0d carries weight %0d, PORT_WEIGHT %h (before %h)",
+                     port,
+                     header[21:14],
+                     weight,
+                     port_weight[DIR],
+                     port_weight_before[DIR]
+                     ));
+    end
+  endfunction
+
   // Check slot 0 of a sent flit and count its slots
   function automatic void decode(bit [2047:0] flit);
     bit [127:0] slot0, header;
@@ -225,6 +266,7 @@ module tbl_tb_channel #(
     if (kind_type == 3'd2 && (slot0[32] || slot0[45]))
       format_error("credit flit with slot 0 credit fields set");
     if (kind_type != 3'd4 && slot0[4]) format_error("init-ack bit outside an init flit");
+    if (WEIGHT_FIELD && kind_type == 3'd1) check_weights(flit);
     track_sender(flit);
 
     if (!ccfg[DIR].measure) return;

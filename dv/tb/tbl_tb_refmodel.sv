@@ -146,6 +146,8 @@ package tbl_tb_ref;
     int             forged;
     int             init_open_dropped;
     int             credit_drops;
+    int             weights_checked;
+    int             weight_errors;
   } chan_stat_t;
 
   master_cfg_t mcfg[NUM_MASTER];
@@ -207,6 +209,11 @@ package tbl_tb_ref;
   int max_printed = 40;
   longint cycle = 0;
   bit [7:0] die_id[NUM_INST];
+
+  // PORT_WEIGHT of each instance as last written, and the value it replaced
+  localparam bit [31:0] PORT_WEIGHT_RESET = 32'h0101_0101;
+  bit [31:0] port_weight[NUM_INST] = '{default: PORT_WEIGHT_RESET};
+  bit [31:0] port_weight_before[NUM_INST] = '{default: PORT_WEIGHT_RESET};
 
   // Expected memory of each instance's HBM, one 64 B line per entry
   bit [511:0] exp_mem[bit [42:0]];
@@ -296,6 +303,23 @@ package tbl_tb_ref;
     state = (state + 64'h9E37_79B9_7F4A_7C15 * 64'(stream + 1)) | 64'h1;
     for (int i = 0; i < 4; i++) void'(rng_next(state));
     return state;
+  endfunction
+
+  function automatic void note_port_weight(int inst, bit [31:0] value);
+    port_weight_before[inst] = port_weight[inst];
+    port_weight[inst] = value;
+  endfunction
+
+  function automatic void reset_port_weight(int inst);
+    port_weight_before[inst] = PORT_WEIGHT_RESET;
+    port_weight[inst] = PORT_WEIGHT_RESET;
+  endfunction
+
+  // Check a read request's weight field against one PORT_WEIGHT value, where 0 counts as 1
+  function automatic bit weight_matches(bit [7:0] field, bit [31:0] weights, int port);
+    bit [7:0] weight;
+    weight = weights[8*port+:8];
+    return field == weight || (weight == 8'd0 && field == 8'd1);
   endfunction
 
   // Address map: master m owns 1 MB at (m+1) << 24, FIXED bursts go 8 MB above it
