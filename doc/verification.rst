@@ -23,7 +23,9 @@ latency of 200 to 400 cycles in each direction. The channel can corrupt one flit
 in N by flipping a bit and can drop bursts of flits. Each endpoint has four AXI4
 requester models that issue random 64 to 256 byte reads and writes with random
 IDs, QoS, burst types and backpressure, and an HBM model with random latency
-that reorders responses across IDs.
+that reorders responses across IDs. Each requester, HBM and channel model draws
+from a random stream of its own, seeded from ``+seed`` and the model's number,
+so that two seeds give different stimulus in every model.
 
 The reference model is a transaction-level model of the peer's memory and of
 the ordering rules of the specification. Every read returns the bytes its peer's
@@ -56,7 +58,8 @@ standalone credit flits                 <= 1%    ``uc5_credit`` at L = 200 and L
 freed slot to credit at the sender      <= 64 +  ``uc5_credit`` at L = 200 and L = 400
                                         L
 each port's share under 1:1:2:4         +-3%     ``uc4_weights_writes`` and ``uc4_weights_reads``
-                                                 at L = 200 and L = 400
+                                                 at L = 200 and L = 400, and
+                                                 ``uc4_weights_reads_mixed``
 other ports and VCs under isolation     >= 95%   ``uc3_rready`` and ``uc3_hbm_stall`` at
                                                  L = 200 and L = 400
 ======================================  =======  ==============================================
@@ -152,7 +155,14 @@ Test                       Scenario
 ``lossy_sync_corrupt``     sync flits corrupted three in a row, eight times
 ``lossy_wrap``             sequence numbers and credit counters wrap, with a loss burst
                            at the wrap
-``lossy_replay_credit``    a replay starting while a standalone credit flit is due
+``lossy_replay_credit``    a replay starting while a standalone credit flit is due.
+                           Instance 0 sends 64-byte writes and instance 1 64-byte reads,
+                           ``CREDIT_CFG`` is 0x00010001, and HBM 0 and HBM 1 are held
+                           in turn for 1,500 cycles. After each release the data flit
+                           that follows each of the next eight credit flits is dropped in
+                           both directions. At least one credit flit must leave during a
+                           replay or within four flits after it, and at least one credit
+                           flit must be corrupted
 ``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
                            the initial credit exchange and new traffic
 ``reset_both``             both instances reset at once and 100 cycles apart
@@ -252,6 +262,14 @@ The channel model can also forge a sync value with a good CRC, drop the open
 init flits of one direction, and count the flits a reset cuts between their
 beats and the longest run of lost sync flits.
 
+In the endpoint testbench the channel model also checks the weight field of
+every header. A read request must carry its requester's ``PORT_WEIGHT`` byte
+for its source port in bits [103:96], from the last write of that register or
+the write before it, and a weight of 0 may be sent as 0 or 1. Every other
+header must carry zero there, and every header must carry zero in bits
+[127:104]. The first wrong fields are printed, and their count fails the test
+when it ends.
+
 Link protocol cases
 ~~~~~~~~~~~~~~~~~~~
 
@@ -272,9 +290,9 @@ Test                           Case and the events counted
                                for 300 cycles four times; syncs sent right after a credit flit
 ``credit_flit_single_index``   ``CREDIT_CFG`` 0x00010001 and the same HBM holds; every credit flit
                                checked against the freed counts, and those with one pair
-                               counted. A credit flit is sent only when more than four pairs
-                               are due (design description, Credits), so a single pair is not
-                               reached and is not required
+                               counted. A credit flit is sent only when more pairs are due
+                               than slot 0 carries, and it carries every pending pair, so no
+                               register setting makes a single pair legal. It is not required
 ``sync_frees_in_draw_cycle``   a sync every 4 flits under random traffic and the same HBM holds;
                                syncs with a free in the cycle after their sample
 ``sync_reject_forged``         three forged sync values 1->0; ``CNT_SYNC`` of instance 0 reads 3,
@@ -554,6 +572,12 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
      - ``PORT_WEIGHT`` 0x04020101
      - The same with 256 B aligned reads and their R bytes, reported against
        the same target.
+   * - ``uc4_weights_reads_mixed``
+     - 200
+     - ``PORT_WEIGHT`` 0x04020101 on instance 0, 0x01010204 on instance 1
+     - The reads of ``uc4_weights_reads`` with the responder's own weights
+       at 4:2:1:1. A read request carries its requester's weight, so the
+       shares must still follow 1:1:2:4.
    * - ``class_stall_staging``
      - 200
      - reset values: ``CLASS_LIMIT`` 256
@@ -728,12 +752,12 @@ The flit capacity used is the share of payload slots that the slot monitor
 counts as new message slots, over a window that closes when the first source
 has sent its messages. The other payload slots are printed by cause.
 
-In ``sw_uc3_ready_low`` a baseline window runs all eight VCs of instance 0 at
-saturation with every sink ready. The fair share of a VC is the baseline's total
-of delivered message slots divided by the seven VCs that still run, because all
-weights are equal. Each running VC must deliver at least 95% of its fair share
-in a window of the same length with VC 2 stalled. Each VC's rate is also printed
-against its own baseline rate. The stalled VC's occupancy
+In ``sw_uc3_ready_low`` a first window runs the other seven VCs of instance 0
+at saturation with every sink ready and the source of VC 2 idle. As in the
+endpoint's use case 3, the fair share of a VC is the message slots it delivers
+in that window. VC 2 then starts with its sink held, and each running VC must
+deliver at least 95% of its fair share in a window of the same length. The
+stalled VC's occupancy
 (``peak_vc``) must not exceed its reserved pool plus its cap (576 slots), and
 must reach the cap, or the test fails.
 

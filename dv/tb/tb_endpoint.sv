@@ -17,6 +17,7 @@ module tb_endpoint;
   localparam bit [31:0] ID_VALUE = 32'h5442_4C01;
   localparam bit [11:0] REG_CREDIT_CFG = 12'h070;
   localparam bit [11:0] REG_SYNC_INTERVAL = 12'h074;
+  localparam bit [11:0] REG_PORT_WEIGHT = 12'h028;
   localparam int IRQ_CRC = 0;
   localparam int IRQ_LINK_FAIL = 6;
   localparam int IRQ_PEER_RESET = 7;
@@ -44,6 +45,7 @@ module tb_endpoint;
   string test_name = "uc1_random";
   longint watchdog = 0;
   int txns = 0;
+  int share_window = 100000;
   int reset_errors = 0;
 
   // Payload slots by cause, as the slot monitor counts them
@@ -338,7 +340,8 @@ module tb_endpoint;
     );
 
     tbl_tb_channel #(
-        .DIR(i)
+        .DIR(i),
+        .WEIGHT_FIELD(1'b1)
     ) u_channel (
         .clk(clk),
         .tx_rst_n(rst_n[i]),
@@ -383,6 +386,9 @@ module tb_endpoint;
       end
     end
 
+    // Return the recorded port weights to their reset value
+    always @(posedge clk) if (rst_n[i] === 1'b0) reset_port_weight(i);
+
     // Copy the slot monitor's counters of this instance every cycle
     slot_count_t slots_now;
     longint freed_now[8][2];
@@ -416,6 +422,7 @@ module tb_endpoint;
   task automatic apb_write(int inst, bit [11:0] addr, bit [31:0] data);
     if (inst == 0) g_inst[0].u_apb.write(addr, data);
     else g_inst[1].u_apb.write(addr, data);
+    if (addr == REG_PORT_WEIGHT) note_port_weight(inst, data);
   endtask
 
   function automatic longint apb_done_cycle(int inst);
@@ -534,6 +541,9 @@ module tb_endpoint;
         strobe1, strobe2, continued);
     $display("COVER flits: %0d idle, %0d data, %0d credit, %0d sync, %0d init", flit_type[0],
              flit_type[1], flit_type[2], flit_type[3], flit_type[4]);
+    $display("COVER read request weight fields: %0d and %0d checked, %0d and %0d wrong",
+             cstat[0].weights_checked, cstat[1].weights_checked, cstat[0].weight_errors,
+             cstat[1].weight_errors);
     if (!required) return;
     if (req_cover.wrap == 0 || req_cover.narrow == 0 || req_cover.partial == 0 ||
         req_cover.class_change == 0)
@@ -561,6 +571,14 @@ module tb_endpoint;
   endfunction
 
   task automatic finish(string reason);
+    for (int d = 0; d < NUM_INST; d++)
+      if (cstat[d].weight_errors > 0)
+        fail($sformatf(
+             "channel %0d: %0d headers with a wrong weight field (of %0d read requests checked)",
+             d,
+             cstat[d].weight_errors,
+             cstat[d].weights_checked
+             ));
     if (errors == 0 && reason == "") begin
       $display("%s: PASS", test_name);
       $finish;
@@ -1103,22 +1121,34 @@ module tb_endpoint;
       end
       "replay_credit": begin
         set_loss(1000, 0);
-        write_both(REG_CREDIT_CFG, 32'h0004_0002);
+
+        // Send 64 B writes from instance 0 and 64 B reads from instance 1, so that instance 0
+        // frees one-slot read requests and write responses on many (VC, pool) pairs while the
+        // direction 0->1 carries the data. With every freed slot due at once, that is more
+        // pairs than slot 0 carries, and standalone credit flits follow one another on 0->1.
+        for (int m = 0; m < NUM_MASTER; m++) begin
+          iso_requester(m, (m < NUM_PORT) ? 100 : 0, 64, -1);
+          mcfg[m].target = per_port;
+        end
+        write_both(REG_CREDIT_CFG, 32'h0001_0001);
         fork
           begin
-            for (int k = 0; k < 6; k++) begin
+            for (int k = 0; k < 12; k++) begin
               wait_cycles(1500);
-              $display("[cycle %0d] holding HBM 1 to build up freed slots", cycle);
-              hcfg[1].ready_pct = 0;
+              $display("[cycle %0d] holding HBM %0d to build up freed slots", cycle, k % 2);
+              hcfg[k%2].ready_pct = 0;
               wait_cycles(1500);
-              hcfg[1].ready_pct = 90;
-              wait_cycles(20 + 10 * k);
+              hcfg[k%2].ready_pct = 90;
               if (ccfg[0].corrupt_one_in == 0) break;
-              $display("[cycle %0d] HBM 1 released, dropping data flits on both directions", cycle);
-              ccfg[0].drop_now = 1'b1;
-              ccfg[1].drop_now = 1'b1;
+
+              // Drop the next data flit after each of the next credit flits on both directions
+              $display(
+                  "[cycle %0d] HBM %0d released, dropping the data flit after each of the next 8 credit flits on both directions",
+                  cycle, k % 2);
+              for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 8;
               if (k % 2 == 1) corrupt_next(8'h04, 1, 1000);
             end
+            for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 0;
           end
         join_none
       end
@@ -1182,6 +1212,8 @@ module tb_endpoint;
                cstat[d].wrap_bursts
                ));
       "replay_credit": begin
+        $display("FIGURE %s: %0d and %0d data flits dropped right after a credit flit", test_name,
+                 cstat[0].credit_drops, cstat[1].credit_drops);
         if (cstat[0].credit_near_replay + cstat[1].credit_near_replay == 0)
           fail("no credit flit was sent during or right after a replay: corner not reached");
         if (cstat[0].corrupted_type[2] + cstat[1].corrupted_type[2] == 0)
@@ -1950,7 +1982,7 @@ module tb_endpoint;
       "uc2_lossy": txns = 1000;
       "lossy_sync_corrupt": txns = 800;
       "lossy_wrap": txns = 1200;
-      "lossy_replay_credit": txns = 800;
+      "lossy_replay_credit": txns = 2400;
       "reset_one_side": txns = 300;
       "reset_both": txns = 300;
       "reset_midflit": txns = 300;
@@ -1961,6 +1993,7 @@ module tb_endpoint;
       "uc3_hbm_stall": watchdog = 120000;
       "uc4_weights_writes": watchdog = 130000;
       "uc4_weights_reads": watchdog = 130000;
+      "uc4_weights_reads_mixed": watchdog = 130000;
       "pool_empty_at_cap": watchdog = 60000;
       "pool_contention": txns = 150;
       "sync_above_half_range": txns = 150;
@@ -1983,6 +2016,7 @@ module tb_endpoint;
     endcase
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("window=%d", share_window));
     $display("%s: seed %0d, latency %0d, %0d transactions per port, watchdog %0d cycles",
              test_name, seed_value(), latency, txns, watchdog);
 
@@ -2009,8 +2043,9 @@ module tb_endpoint;
       "lossy_timeout": test_timeout(txns);
       "uc3_rready": test_iso_rready(20000);
       "uc3_hbm_stall": test_iso_hbm_stall(20000);
-      "uc4_weights_writes": test_iso_weights(1'b1, 100000);
-      "uc4_weights_reads": test_iso_weights(1'b0, 100000);
+      "uc4_weights_writes": test_iso_weights(1'b1, share_window, 32'h0402_0101);
+      "uc4_weights_reads": test_iso_weights(1'b0, share_window, 32'h0402_0101);
+      "uc4_weights_reads_mixed": test_iso_weights(1'b0, share_window, 32'h0101_0204);
       "pool_empty_at_cap": test_iso_pool_empty(10000);
       "pool_contention": test_iso_pool_contention(txns, 8000);
       "sync_above_half_range": test_sync_above_half(txns);
