@@ -59,7 +59,7 @@ def read_points(path):
     return points
 
 
-def read_exclusions(sources):
+def read_exclusions(sources, partial):
     """Return the excluded line ranges of each file, and the list's problems."""
     ranges = defaultdict(list)
     problems = []
@@ -73,7 +73,8 @@ def read_exclusions(sources):
         path, first, last = fields[:3]
         lines = sources.get(path)
         if lines is None:
-            problems.append("exclusions.txt:%d: %s is not in the data" % (number, path))
+            if not partial:
+                problems.append("exclusions.txt:%d: %s is not in the data" % (number, path))
             continue
         starts = [i for i, text in enumerate(lines, 1) if first in text]
         if not starts:
@@ -160,7 +161,7 @@ def main():
         if fields["f"] not in sources:
             with open(os.path.join(ROOT, fields["f"]), errors="replace") as handle:
                 sources[fields["f"]] = handle.read().splitlines()
-    ranges, problems = read_exclusions(sources)
+    ranges, problems = read_exclusions(sources, bool(args.only))
     failures += problems
     points = {}
     for fields, key, count in records:
