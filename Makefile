@@ -36,13 +36,19 @@ elab:
 	    -f rtl/$$top.f; \
 	done
 
-# Unit and top-level tests on fixed seeds, with line coverage in the Verilator builds
+# Unit and top-level tests on fixed seeds
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/tests --coverage
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/tests
 
-# Line and branch coverage of the last make test, and the test plan's cover points
+# Line and branch coverage of the Verilator tests, and the test plan's cover points
+# The report runs even when a test fails, so that its figures are seen.
 coverage:
-	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/tests --out $(BUILD_DIR)/coverage
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/coverage_tests --sim verilator \
+	  --coverage || status=1; \
+	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/coverage_tests \
+	  --out $(BUILD_DIR)/coverage || status=1; \
+	exit $$status
 
 # Protocol models, run outside CI
 model:

@@ -114,7 +114,7 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"),
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage_tests"),
                         help="folder of the test run, with its data files and logs")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -262,8 +262,7 @@ def main():
     for state, value in (("counted by no testbench", None), ("never reached", 0)):
         names = [name for name, _ in cover_table if counts[name] == value]
         if names:
-            failures.append("%d cover point%s %s: %s" % (
-                len(names), "s" if len(names) > 1 else "", state, ", ".join(names)))
+            failures.append("%d cover points %s: %s" % (len(names), state, ", ".join(names)))
 
     for failure in failures:
         print("coverage: FAIL, %s" % failure)
