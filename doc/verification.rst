@@ -330,8 +330,8 @@ reach an event and does not is reported as a failure.
 Code coverage
 -------------
 
-``make test`` builds every Verilator testbench with line coverage and writes the
-coverage data of each Verilator test to ``build/tests/``. ``make coverage`` then
+``make coverage`` builds every Verilator testbench again with line coverage,
+runs the Verilator tests of ``dv/tests/tests.txt`` in ``build/coverage_tests/``, then
 merges the data of that run with ``verilator_coverage`` and prints the line and
 branch figures of each unit and of the whole design against the target of 90%,
 the largest blocks that no test reached, and the count of every cover point of
@@ -499,8 +499,10 @@ The endpoint build and its runs show no cost above the noise. Most of the
 endpoint build goes to the test program, which carries no points.
 The unit testbenches cost about 50% more to compile and 30% more to run. The
 endpoint build and runs are the largest part of the Verilator work in
-``make test``, so ``make test`` builds with coverage always, and ``make coverage``
-only merges and reports, rather than building a second set of models.
+``make test``, so ``make test`` could build with coverage always and leave
+``make coverage`` only to merge and report. ``make coverage`` is not part of CI
+yet, because it fails on the cover points that no testbench counts, so it keeps
+its own builds and ``make test`` stays as it is.
 
 Protocol models
 ---------------
