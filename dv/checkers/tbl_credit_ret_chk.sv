@@ -1,15 +1,23 @@
 // Credit return checker
 
-module tbl_credit_ret_chk (
+module tbl_credit_ret_chk #(
+    parameter int NCONS = 2
+) (
     input wire clk,
     input wire rst_n,
     input wire lc_flush,
+    input wire [NCONS-1:0] cn_free_valid,
+    input wire [NCONS*3-1:0] cn_free_vc,
+    input wire [NCONS-1:0] cn_free_pool,
+    input wire [NCONS*5-1:0] cn_free_cnt,
     input wire cm_draw_valid,
     input wire [2:0] cm_draw_type,
     input wire [25:0] cr_slot0_cu,
     input wire cr_credit_due,
     input wire [127:0] cr_credit_payload,
+    input wire [12:0] cr_freed_q[0:15],
     input wire [12:0] cr_pending_q[0:15],
+    input wire [7:0] cr_free_s1[0:15],
     input wire [15:0] cr_first_q,
     input wire [15:0] cr_second_q
 );
@@ -58,6 +66,54 @@ module tbl_credit_ret_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cm_draw_valid && cm_draw_type == 3'd2 |-> cr_credit_payload != 128'd0);
 
+  // Count frees and reported slots per pair since the last flush. A sync
+  // reports every pending slot.
+  logic [12:0] free_sum[16];
+  logic [12:0] report_sum[16];
+  logic [12:0] freed[16];
+  logic [12:0] reported[16];
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      free_sum[i]   = 13'd0;
+      report_sum[i] = 13'd0;
+      if (cm_draw_valid && cm_draw_type == 3'd2) report_sum[i] = 13'(cr_credit_payload[8*i+:8]);
+      if (cm_draw_valid && cm_draw_type == 3'd3) report_sum[i] = cr_pending_q[i];
+    end
+    for (int k = 0; k < NCONS; k++) begin
+      if (cn_free_valid[k]) begin
+        free_sum[{cn_free_vc[3*k+:3], cn_free_pool[k]}] += 13'(cn_free_cnt[5*k+:5]);
+      end
+    end
+    if (slot0_draw && cr_slot0_cu[0]) report_sum[index_0] = 13'(count_0);
+    if (slot0_draw && cr_slot0_cu[13]) report_sum[index_1] = 13'(count_1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) begin
+        freed[i] <= 13'd0;
+        reported[i] <= 13'd0;
+      end
+    end else begin
+      for (int i = 0; i < 16; i++) begin
+        freed[i] <= lc_flush ? 13'd0 : freed[i] + free_sum[i];
+        reported[i] <= lc_flush ? 13'd0 : reported[i] + report_sum[i];
+      end
+    end
+  end
+
+  // Every freed slot is counted once, and is either reported or pending
+  generate
+    for (genvar i = 0; i < 16; i++) begin : g_count
+      a_frees_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cr_freed_q[i] + 13'(cr_free_s1[i]) == freed[i]);
+      a_reports_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reported[i] + cr_pending_q[i] + 13'(cr_free_s1[i]) == freed[i]);
+    end
+  endgenerate
+
   // Flush clears every report
   a_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,16 +121,24 @@ module tbl_credit_ret_chk (
 
 endmodule
 
-bind tbl_credit_ret tbl_credit_ret_chk u_chk (
+bind tbl_credit_ret tbl_credit_ret_chk #(
+    .NCONS(NCONS)
+) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .lc_flush         (lc_flush),
+    .cn_free_valid    (cn_free_valid),
+    .cn_free_vc       (cn_free_vc),
+    .cn_free_pool     (cn_free_pool),
+    .cn_free_cnt      (cn_free_cnt),
     .cm_draw_valid    (cm_draw_valid),
     .cm_draw_type     (cm_draw_type),
     .cr_slot0_cu      (cr_slot0_cu),
     .cr_credit_due    (cr_credit_due),
     .cr_credit_payload(cr_credit_payload),
+    .cr_freed_q       (cr_freed_q),
     .cr_pending_q     (cr_pending_q),
+    .cr_free_s1       (cr_free_s1),
     .cr_first_q       (cr_first_q),
     .cr_second_q      (cr_second_q)
 );

@@ -7,9 +7,12 @@ module tbl_credit_trk_chk (
     input wire rc_valid,
     input wire rc_sync_valid,
     input wire [1:0] pk_debit_valid,
+    input wire [5:0] pk_debit_vc,
+    input wire [1:0] pk_debit_pool,
     input wire [9:0] pk_debit_cnt,
     input wire [103:0] trk_res_avail,
     input wire [12:0] trk_sh_avail,
+    input wire [12:0] tk_returned_q[0:15],
     input wire [12:0] tk_outstanding_q[0:15],
     input wire [12:0] tk_res_size_q[0:7],
     input wire [12:0] tk_sh_size_q,
@@ -63,6 +66,47 @@ module tbl_credit_trk_chk (
   a_shared_out :
   assert property (@(posedge clk) disable iff (!rst_n) trk_sh_avail <= tk_sh_size_q);
 
+  // Count debits per pair since the last flush
+  logic [12:0] debit_sum[16];
+  logic [12:0] debited  [16];
+  always_comb begin
+    for (int i = 0; i < 16; i++) debit_sum[i] = 13'd0;
+    for (int k = 0; k < 2; k++) begin
+      if (pk_debit_valid[k]) begin
+        debit_sum[{pk_debit_vc[3*k+:3], pk_debit_pool[k]}] += 13'(pk_debit_cnt[5*k+:5]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) debited[i] <= 13'd0;
+    end else begin
+      for (int i = 0; i < 16; i++) debited[i] <= lc_flush ? 13'd0 : debited[i] + debit_sum[i];
+    end
+  end
+
+  // Every debit is either returned or still outstanding
+  generate
+    for (genvar i = 0; i < 16; i++) begin : g_pair
+      a_debits_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tk_returned_q[i] + tk_outstanding_q[i] == debited[i]);
+    end
+  endgenerate
+
+  // The offered credits and the outstanding count fit in each pool
+  generate
+    for (genvar v = 0; v < 8; v++) begin : g_offer
+      a_reserved_offer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          14'(trk_res_avail[13*v+:13]) + 14'(tk_outstanding_q[2*v]) <= 14'(tk_res_size_q[v]));
+    end
+  endgenerate
+  a_shared_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      17'(trk_sh_avail) + 17'(tk_sh_total_q) <= 17'(tk_sh_size_q));
+
   // Flush clears the view
   a_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,9 +121,12 @@ bind tbl_credit_trk tbl_credit_trk_chk u_chk (
     .rc_valid        (rc_valid),
     .rc_sync_valid   (rc_sync_valid),
     .pk_debit_valid  (pk_debit_valid),
+    .pk_debit_vc     (pk_debit_vc),
+    .pk_debit_pool   (pk_debit_pool),
     .pk_debit_cnt    (pk_debit_cnt),
     .trk_res_avail   (trk_res_avail),
     .trk_sh_avail    (trk_sh_avail),
+    .tk_returned_q   (tk_returned_q),
     .tk_outstanding_q(tk_outstanding_q),
     .tk_res_size_q   (tk_res_size_q),
     .tk_sh_size_q    (tk_sh_size_q),

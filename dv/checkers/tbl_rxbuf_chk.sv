@@ -88,7 +88,22 @@ module tbl_rxbuf_chk #(
   a_rows_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) rows_listed + rows_free == 12'(ROWS));
 
+  // Count the rows each bank has handed out and not yet taken back
+  logic [8:0] bank_held[4];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 4; b++) bank_held[b] <= 9'd0;
+    end else begin
+      for (int b = 0; b < 4; b++) begin
+        bank_held[b] <= lc_flush ? 9'd0 : bank_held[b] + 9'(wr_bank_oh[b]) - 9'(rd_en[b]);
+      end
+    end
+  end
+
   for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_bank_rows_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_count[9*b+:9] + bank_held[b] == 9'd256);
     a_read_owned_row :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_en[b] && !lc_flush |-> owner[{b[1:0], rd_row[b]}] == {1'b1, rd_vc[b]});
