@@ -14,7 +14,7 @@ MODEL_CC ?= cc -O2 -mcx16
 
 export HOUSE_SIM_RUN HOUSE_SIM_LINT
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model mutants formal clean
 
 all: lint elab test
 
@@ -49,6 +49,10 @@ model:
 	  $(MODEL_CC) -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD_DIR)/model/$$name; \
 	done
+
+# Formal proofs, each under its own time limit
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD_DIR)/formal
 
 # Mutant campaign on the unit tests
 mutants:
