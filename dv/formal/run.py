@@ -92,6 +92,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="tasks run at once")
     parser.add_argument("--only", default="", help="regular expression on NAME_TASK")
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     chosen = [(name, task) for name, task in JOBS
               if not args.only or re.search(args.only, "%s_%s" % (name, task))]
