@@ -355,8 +355,7 @@ of four ways:
 
 The releases of a cycle are registered, and in the next cycle up to 11 of them
 are written to consecutive queue entries, so a piece reaches the queue head one
-cycle after its release. Each release finds its entry by the count of releases
-before it. The queue head is kept in a register, loaded with the entry after it
+cycle after its release. The queue head is kept in a register, loaded with the entry after it
 on a pop, so a tracker reads the head's tag state from flops. A tracker always retires the piece it took last from
 the queue, so the piece after it is looked up when it is taken and kept in a
 register. Because nothing is searched, a class whose answers

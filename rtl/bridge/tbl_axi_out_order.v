@@ -157,16 +157,13 @@ module tbl_axi_out_order #(
     ord_release_tag_s1 <= ord_release_tag;
   end
 
-  // Number the registered releases by counting the releases before each one. Each number is
-  // a sum of single bits, which synthesis builds as a tree rather than a chain of shifts.
-  reg [3:0] ord_release_num[0:NUM_SRC];
-  integer m;
+  // Number the registered releases one-hot, each release shifting the number of those after
+  // it, so the numbers need no adder
+  reg [15:0] ord_release_at[0:NUM_SRC];
   always @(*) begin
-    for (l = 0; l <= NUM_SRC; l = l + 1) begin
-      ord_release_num[l] = 4'd0;
-      for (m = 0; m < l; m = m + 1)
-      ord_release_num[l] = ord_release_num[l] + {3'd0, ord_release_s1[m]};
-    end
+    ord_release_at[0] = 16'd1;
+    for (l = 0; l < NUM_SRC; l = l + 1)
+    ord_release_at[l+1] = ord_release_s1[l] ? {ord_release_at[l][14:0], 1'b0} : ord_release_at[l];
   end
 
   // Ready queue. Each entry's distance from the write pointer is taken from registers, so
@@ -181,13 +178,13 @@ module tbl_axi_out_order #(
     for (e = 0; e < NUM_ID; e = e + 1) begin
       for (l = 0; l < NUM_SRC; l = l + 1) begin
         if (ord_release_s1[l] && (ord_ready_off[e][5:4] == 2'd0) &&
-            (ord_release_num[l] == ord_ready_off[e][3:0]))
+            ord_release_at[l][ord_ready_off[e][3:0]])
           ord_ready_q[e] <= ord_release_tag_s1[TAG_W*l+:TAG_W];
       end
     end
   end
 
-  // Move the pointers by the total, choosing among steps added ahead
+  // Move the pointers by the one-hot total, choosing among steps added ahead
   assign ord_ready_pop = rdy_pop && (ord_ready_count_q != 7'd0);
   reg [5:0] ord_ready_wr_n;
   reg [6:0] ord_ready_count_n;
@@ -197,7 +194,7 @@ module tbl_axi_out_order #(
     ord_ready_count_n = 7'd0;
     for (l = 0; l <= NUM_SRC; l = l + 1) begin
       ord_ready_count_step = ord_ready_count_q + l[6:0] - {6'd0, ord_ready_pop};
-      if (ord_release_num[NUM_SRC] == l[3:0]) begin
+      if (ord_release_at[NUM_SRC][l]) begin
         ord_ready_wr_n = ord_ready_wr_n | (ord_ready_wr_q + l[5:0]);
         ord_ready_count_n = ord_ready_count_n | ord_ready_count_step;
       end
