@@ -61,6 +61,14 @@ module tbl_axi_in_rdq (
   wire [3:0] wn_list;
   wire [NLIST-1:0] wn_hot;
 
+  // Refill the free lists a cycle after a flush, so the flush does not fan out to them. No
+  // burst arrives and no entry lands in that cycle.
+  reg fr_flush_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fr_flush_q <= 1'b0;
+    else fr_flush_q <= lc_flush;
+  end
+
   wire [ENTRY_W-1:0] eq_entry = {eq_die, eq_blk, eq_start, eq_end, eq_nmsg, eq_msgs};
   wire [3:0] eq_list = {eq_port, eq_class};
 
@@ -159,7 +167,7 @@ module tbl_axi_in_rdq (
           fr_rd_q  <= 8'd0;
           fr_wr_q  <= 8'd0;
           fr_cnt_q <= DEPTH[8:0];
-        end else if (lc_flush) begin
+        end else if (fr_flush_q) begin
           for (i = 0; i < DEPTH; i = i + 1) fr_mem_q[i] <= i[7:0];
           fr_rd_q  <= 8'd0;
           fr_wr_q  <= 8'd0;
