@@ -496,13 +496,14 @@ Read queues
 
 A closed read burst is placed in one of 16 lists, one per source port and
 class, and holds no transaction index and no staging row while it waits. The
-head burst of each list is kept in flops. The rest of the list is kept in a
+head burst of each list and the burst behind it are kept in flops. The rest of the list is kept in a
 single-port RAM of its source port (256 bursts of 366 bits), linked by next
 pointers, with a free list per port in flops. A burst whose list is empty goes
 straight into the head. A burst that arrives takes its port's RAM in its cycle,
-because the image stage cannot hold it back. The head of a list is refilled by
-a RAM read in the cycle it is issued, and when an arriving burst of the same
-port holds the RAM in that cycle, the refill is made in a later cycle. The
+because the image stage cannot hold it back. When the head is issued, the burst
+behind it moves up, and the RAM refills the free place with a read in the same
+cycle. A list that has room for the read that lands in the next cycle is also
+refilled in any cycle in which its port's RAM is free. The
 parser opens read bursts only while every port has at least eight free
 entries, so each burst it can still close has a place. One peer has at most
 256 reads of a port outstanding, so the queues never fill with one peer.
@@ -514,15 +515,16 @@ none of them has a positive deficit, a port keeps its turn while its deficit
 lasts, and each issued burst is charged its data slots. The weight is the one
 in the header of the latest burst of the list, and a list that empties loses
 its deficit. A class is picked only while its limit, its staging rows and the
-free transaction indices allow one more two-beat read, and the list picked in
-the previous cycle is left out of the pick.
+free transaction indices allow one more two-beat read. The list picked in the
+previous cycle is picked again only when a second burst stands behind its head
+or lands in that cycle.
 
 The picked burst enters the issue queue in a cycle in which no write enters
 it, when the queue keeps room for the bursts the parser may still close, and
 when its class still fits. The parser's check of a write open counts a picked
 read as already issued, so the two never take the last index or row of a class
-together. Because a head is refilled from RAM, one list issues at most one
-burst every two cycles, which matches the two R beats of a 256-byte read.
+together. One list can issue a burst in every cycle, so one port of 64-byte
+reads reaches line rate.
 
 Response emitters
 ~~~~~~~~~~~~~~~~~
@@ -621,7 +623,7 @@ response staging               4 banks of 64 x 1,024 bits             16 macros
 inbound descriptors            4 banks of 64 x 365 bits               8 macros
 inbound burst images           4 bursts of 2,304 bits                 flops
 inbound read queues            4 ports x 256 x 366 bits               8 macros
-inbound read queue heads       16 x 366 bits                          flops
+inbound read queue heads       16 x 2 x 366 bits                      flops
 inbound read queue links       4 ports x 256 x 8 bits, twice          flops
 inbound request rows           4 VCs x 4 rows of 1,024 bits           flops
 inbound write data             2 bursts of 2,304 bits                 flops

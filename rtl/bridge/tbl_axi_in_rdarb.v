@@ -4,7 +4,7 @@ module tbl_axi_in_rdarb (
     input wire clk,
     input wire rst_n,
     input wire lc_flush,
-    input wire [15:0] ls_avail,
+    input wire [15:0] ls_offer,
     input wire [15:0] ls_backlog,
     input wire [127:0] ls_weight,
     input wire [3:0] cl_ok,
@@ -41,7 +41,7 @@ module tbl_axi_in_rdarb (
   always @* begin
     for (l = 0; l < NLIST; l = l + 1) begin
       df_pos[l]  = !df_q[l][DEF_W-1] && (df_q[l] != {DEF_W{1'b0}});
-      pk_cand[l] = ls_avail[l] && df_pos[l] && cl_ok[l%4] && !wn_hot_q[l];
+      pk_cand[l] = ls_offer[l] && df_pos[l] && cl_ok[l%4];
       df_weight  = ls_weight[8*l+:8];
       if (df_weight == 8'd0) df_weight = 8'd1;
       // Give each weight unit one 256-byte read per round

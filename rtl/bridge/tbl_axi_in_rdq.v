@@ -38,9 +38,12 @@ module tbl_axi_in_rdq (
   localparam integer ENTRY_W = 366;
   localparam integer ROOM = 8;
 
-  // Hold the head burst of every (port, class) list
+  // Hold the head burst of every (port, class) list and the burst behind it, so that one
+  // list can issue in back-to-back cycles while its RAM refills the second place
   reg [ENTRY_W-1:0] hd_q[0:NLIST-1];
   reg [NLIST-1:0] hd_valid_q;
+  reg [ENTRY_W-1:0] hd_next_q[0:NLIST-1];
+  reg [NLIST-1:0] hd_next_valid_q;
 
   // Keep the rest of each list in its port's RAM
   reg [7:0] ls_head_q[0:NLIST-1];
@@ -51,6 +54,8 @@ module tbl_axi_in_rdq (
   // Keep each head's beat count and response slots apart, for the issue checks
   reg [NLIST-1:0] ls_two_q;
   reg [4:0] ls_cost_q[0:NLIST-1];
+  reg [NLIST-1:0] ls_next_two_q;
+  reg [4:0] ls_next_cost_q[0:NLIST-1];
 
   // Track the read landing in each port's RAM output
   reg [NPORT-1:0] ld_valid_q;
@@ -83,8 +88,16 @@ module tbl_axi_in_rdq (
     end
   end
 
-  wire [NLIST-1:0] ls_avail = hd_valid_q | ls_landing;
+  wire [NLIST-1:0] ls_avail = hd_valid_q | hd_next_valid_q | ls_landing;
   wire [NLIST-1:0] ls_backlog = ls_avail | ls_in_ram;
+
+  // Leave room for a read that lands next cycle, counting the burst landing now
+  wire [NLIST-1:0] ls_room = ~((hd_valid_q & hd_next_valid_q) |
+                               (ls_landing & (hd_valid_q | hd_next_valid_q)));
+
+  // Offer a list again while it is taken only when a second burst stands behind the head
+  wire [NLIST-1:0] ls_offer = (wn_hot & (hd_next_valid_q | ls_landing)) |
+                              (~wn_hot & (hd_valid_q | ls_landing));
 
   // Place a burst in an empty list straight into its head
   wire eq_bypass = eq_valid && !ls_backlog[eq_list];
@@ -116,7 +129,7 @@ module tbl_axi_in_rdq (
 
       localparam integer LIST_BASE = g * 4;
 
-      // Refill the wanted list as it is taken, else the first empty head
+      // Refill the wanted list as it is taken, else the first list with room
       wire sp_here = wn_valid && (wn_list[3:2] == g[1:0]) && ls_in_ram[wn_list];
       reg nd_any;
       reg [1:0] nd_class;
@@ -125,7 +138,7 @@ module tbl_axi_in_rdq (
         nd_any   = 1'b0;
         nd_class = 2'd0;
         for (c = 3; c >= 0; c = c - 1) begin
-          if (!ls_avail[LIST_BASE+c] && ls_in_ram[LIST_BASE+c]) begin
+          if (ls_room[LIST_BASE+c] && ls_in_ram[LIST_BASE+c]) begin
             nd_any   = 1'b1;
             nd_class = c[1:0];
           end
@@ -136,7 +149,7 @@ module tbl_axi_in_rdq (
       assign bk_write[g] = eq_valid && !eq_bypass && (eq_port == g[1:0]);
       assign bk_read[g] = !bk_write[g] && (sp_here || nd_any);
       assign bk_class[2*g+:2] = sp_here ? wn_list[1:0] : nd_class;
-      assign bk_count[g] = bk_read[g] && (!sp_here || is_take);
+      assign bk_count[g] = bk_read[g] && (!sp_here || ls_room[wn_list] || is_take);
       assign bk_free_head[8*g+:8] = fr_mem_q[fr_rd_q];
       assign bk_addr[8*g+:8] = bk_write[g] ? fr_mem_q[fr_rd_q] :
           ls_head_q[{g[1:0], bk_class[2*g+:2]}];
@@ -193,25 +206,54 @@ module tbl_axi_in_rdq (
   // List state
   // ---------------------------------------------------------------------------
 
-  wire [3:0] wn_take_list = wn_list;
   wire wn_taken = wn_valid && is_take;
+
+  // Move the burst behind a taken head forward, and place an arriving burst in the
+  // first free place
+  reg [NLIST-1:0] hd_taken;
+  reg [NLIST-1:0] hd_fill;
+  reg [NLIST-1:0] hd_shift_valid;
+  reg [NLIST-1:0] hd_keep_next;
+  reg [ENTRY_W-1:0] hd_in_entry[0:NLIST-1];
+  reg [NLIST-1:0] hd_in_two;
+  reg [4:0] hd_in_cost[0:NLIST-1];
+  integer m;
+  always @* begin
+    for (m = 0; m < NLIST; m = m + 1) begin
+      hd_taken[m] = wn_taken && wn_hot[m];
+      hd_fill[m] = (eq_bypass && (eq_list == m[3:0])) || ls_landing[m];
+      hd_shift_valid[m] = hd_taken[m] ? hd_next_valid_q[m] : hd_valid_q[m];
+      hd_keep_next[m] = !hd_taken[m] && hd_next_valid_q[m];
+      if (eq_bypass && (eq_list == m[3:0])) begin
+        hd_in_entry[m] = eq_entry;
+        hd_in_two[m]   = !eq_start[3] && (eq_end > 5'd8);
+        hd_in_cost[m]  = eq_end - {1'b0, eq_start};
+      end else begin
+        hd_in_entry[m] = bk_rdata[ENTRY_W*(m/4)+:ENTRY_W];
+        hd_in_two[m]   = !rd_start[4*(m/4)+3] && (rd_end[5*(m/4)+:5] > 5'd8);
+        hd_in_cost[m]  = rd_end[5*(m/4)+:5] - {1'b0, rd_start[4*(m/4)+:4]};
+      end
+    end
+  end
 
   integer p;
   integer k;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hd_valid_q <= {NLIST{1'b0}};
+      hd_next_valid_q <= {NLIST{1'b0}};
       ld_valid_q <= {NPORT{1'b0}};
       for (k = 0; k < NLIST; k = k + 1) ls_cnt_q[k] <= 9'd0;
     end else if (lc_flush) begin
       hd_valid_q <= {NLIST{1'b0}};
+      hd_next_valid_q <= {NLIST{1'b0}};
       ld_valid_q <= {NPORT{1'b0}};
       for (k = 0; k < NLIST; k = k + 1) ls_cnt_q[k] <= 9'd0;
     end else begin
       ld_valid_q <= bk_count;
       for (k = 0; k < NLIST; k = k + 1) begin
-        if ((eq_bypass && (eq_list == k[3:0])) || ls_landing[k]) hd_valid_q[k] <= 1'b1;
-        else if (wn_taken && (wn_take_list == k[3:0])) hd_valid_q[k] <= 1'b0;
+        hd_valid_q[k] <= hd_fill[k] || hd_shift_valid[k];
+        hd_next_valid_q[k] <= (hd_fill[k] && hd_shift_valid[k]) || hd_keep_next[k];
         if (bk_write[k/4] && (eq_list == k[3:0])) ls_cnt_q[k] <= ls_cnt_q[k] + 9'd1;
         else if (bk_count[k/4] && (bk_class[2*(k/4)+:2] == k[1:0]))
           ls_cnt_q[k] <= ls_cnt_q[k] - 9'd1;
@@ -226,14 +268,19 @@ module tbl_axi_in_rdq (
       ld_idx_q[p]   <= bk_addr[8*p+:8];
     end
     for (k = 0; k < NLIST; k = k + 1) begin
-      if (eq_bypass && (eq_list == k[3:0])) begin
-        hd_q[k] <= eq_entry;
-        ls_two_q[k] <= !eq_start[3] && (eq_end > 5'd8);
-        ls_cost_q[k] <= eq_end - {1'b0, eq_start};
-      end else if (ls_landing[k]) begin
-        hd_q[k] <= bk_rdata[ENTRY_W*(k/4)+:ENTRY_W];
-        ls_two_q[k] <= !rd_start[4*(k/4)+3] && (rd_end[5*(k/4)+:5] > 5'd8);
-        ls_cost_q[k] <= rd_end[5*(k/4)+:5] - {1'b0, rd_start[4*(k/4)+:4]};
+      if (hd_fill[k] && !hd_shift_valid[k]) begin
+        hd_q[k] <= hd_in_entry[k];
+        ls_two_q[k] <= hd_in_two[k];
+        ls_cost_q[k] <= hd_in_cost[k];
+      end else if (hd_taken[k] && hd_next_valid_q[k]) begin
+        hd_q[k] <= hd_next_q[k];
+        ls_two_q[k] <= ls_next_two_q[k];
+        ls_cost_q[k] <= ls_next_cost_q[k];
+      end
+      if (hd_fill[k] && hd_shift_valid[k]) begin
+        hd_next_q[k] <= hd_in_entry[k];
+        ls_next_two_q[k] <= hd_in_two[k];
+        ls_next_cost_q[k] <= hd_in_cost[k];
       end
       if (eq_valid && (eq_list == k[3:0])) ls_weight_q[k] <= eq_weight;
       if (bk_write[k/4] && (eq_list == k[3:0])) begin
@@ -274,7 +321,7 @@ module tbl_axi_in_rdq (
       .clk       (clk),
       .rst_n     (rst_n),
       .lc_flush  (lc_flush),
-      .ls_avail  (ls_avail),
+      .ls_offer  (ls_offer),
       .ls_backlog(ls_backlog),
       .ls_weight (ls_weight),
       .cl_ok     (is_class_ok),
