@@ -778,6 +778,7 @@ module tb_endpoint;
         mcfg[m].stream_start = 0;
         mcfg[m].target = per_port;
         mcfg[m].bready_pct = 100;
+        mcfg[m].partial_pct = 0;
       end
       bursts_before = hstat[1-i].wr_bursts;
       run_phase($sformatf("stream writes from instance %0d", i),
