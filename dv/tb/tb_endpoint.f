@@ -5,6 +5,8 @@ dv/checkers/tbl_apb_regs_chk.sv
 dv/checkers/tbl_axi_in_chk.sv
 dv/checkers/tbl_axi_out_chk.sv
 dv/checkers/tbl_axi_out_fifo_chk.sv
+dv/checkers/tbl_credit_ret_chk.sv
+dv/checkers/tbl_credit_trk_chk.sv
 dv/checkers/tbl_link_ctrl_chk.sv
 dv/checkers/tbl_replay_chk.sv
 dv/checkers/tbl_rx_check_chk.sv
