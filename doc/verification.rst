@@ -719,11 +719,13 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
        reads and writes within 10,000 cycles (design-review case C8).
    * - ``pool_empty_at_cap``
      - 200
-     - ``VC_CAP`` 7,480 on VC 0 and 72 on VC 1, 7,552 elsewhere,
+     - ``VC_CAP`` 7,497 on VC 0 and 55 on VC 1, 7,552 elsewhere,
        ``CLASS_LIMIT`` 16, 16, 64 and 64
      - HBM 1 holds classes 0 and 1. Port 0 streams 256 B writes (17 slots) on
-       class 0 and port 1 64 B reads (1 slot) on class 1 until both VCs sit
-       at their caps and the shared pool peaks at exactly 7,552. Ports 2 and 3
+       class 0 and port 1 64 B writes (5 slots) on class 1 until both VCs sit
+       at their caps and the shared pool peaks at exactly 7,552. Reads would
+       not do for VC 1, because the inbound bridge takes every read request
+       out of the receive buffer into its read queues. Ports 2 and 3
        then run random traffic on classes 2 and 3 and must complete
        transactions within 10,000 cycles through their reserved pools.
    * - ``pool_contention``

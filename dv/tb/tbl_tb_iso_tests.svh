@@ -434,26 +434,27 @@
 
   // Corner case: the shared pool empty while VC 0 and VC 1 sit at their caps
   task automatic test_iso_pool_empty(int window);
-    localparam int WRITE_CAP = 440 * ISO_MESSAGE_SLOTS;
-    localparam int READ_CAP = ISO_SHARED_SLOTS - WRITE_CAP;
+    localparam int SMALL_SLOTS = 5;
+    localparam int WRITE_CAP = 441 * ISO_MESSAGE_SLOTS;
+    localparam int SMALL_CAP = ISO_SHARED_SLOTS - WRITE_CAP;
     int done_before[NUM_PORT], done_after[NUM_PORT];
     int cap[8];
     int limit[4] = '{16, 16, 64, 64};
     longint peak;
     cap = '{default: ISO_SHARED_SLOTS};
     cap[0] = WRITE_CAP;
-    cap[1] = READ_CAP;
+    cap[1] = SMALL_CAP;
     reset_both(20);
     bring_up();
     iso_program(cap, limit, 32'h0101_0101);
     $display(
-        "%s: instance 0 port 0 streams 256 B writes on class 0, port 1 64 B reads on class 1, ports 2 and 3 random traffic on classes 2 and 3",
+        "%s: instance 0 port 0 streams 256 B writes on class 0, port 1 64 B writes on class 1, ports 2 and 3 random traffic on classes 2 and 3",
         test_name);
     $display(
         "%s: HBM 1 holds classes 0 and 1, so VC 0 (cap %0d) and VC 1 (cap %0d) fill the %0d shared slots exactly before ports 2 and 3 start",
-        test_name, WRITE_CAP, READ_CAP, ISO_SHARED_SLOTS);
+        test_name, WRITE_CAP, SMALL_CAP, ISO_SHARED_SLOTS);
     iso_requester(0, 100, 256, 0);
-    iso_requester(1, 0, 64, 1);
+    iso_requester(1, 100, 64, 1);
     iso_requester(2, 50, 0, 2);
     iso_requester(3, 50, 0, 3);
 
@@ -461,7 +462,8 @@
     iso_hold(1, 4'b0011);
     iso_start(NUM_MASTER'(4'b0011));
     iso_wait_occupancy(0, WRITE_CAP + 3 * ISO_MESSAGE_SLOTS, 5 * iso_warmup(), "VC 0 at its cap");
-    iso_wait_occupancy(1, READ_CAP + ISO_RESERVED_SLOTS, iso_warmup(), "VC 1 at its cap");
+    iso_wait_occupancy(1, SMALL_CAP + (ISO_RESERVED_SLOTS / SMALL_SLOTS) * SMALL_SLOTS, iso_warmup(),
+                       "VC 1 at its cap");
     peak = iso_peak_shared(1);
     $display("[cycle %0d] shared pool of instance 1: peak %0d of %0d slots", cycle, peak,
              ISO_SHARED_SLOTS);
