@@ -352,8 +352,8 @@ slots it has reported (P). Pending slots are reported as deltas in the credit
 fields of data and idle flits. A pair becomes due when its pending count reaches
 the threshold of ``CREDIT_CFG``, or when it has been pending for the timer of
 ``CREDIT_CFG``. The two due pairs that have waited longest go into slot 0. When
-more pairs are due than slot 0 can carry, a credit flit carries every pending
-pair.
+more than four pairs are due, more than the slot 0 of the next two flits can
+carry, a credit flit carries every pending pair.
 
 Every ``SYNC_INTERVAL`` flits the receiver sends a sync flit with every F, and
 sets every P to F when it builds it. The sender applies credit information in
