@@ -32,7 +32,10 @@ CRC-32 and go-back-N replay. It runs on one clock at 450 MHz.
   issue, of which one class holds at most 192 rows. Requests are merged per
   source port and class in up to four open bursts within a 256-byte block, an
   open burst closes after 16 idle cycles, and the write responses of a merged
-  burst leave in one row.
+  burst leave in one row. Read bursts wait in 16 lists, one per source port and
+  class, in RAM, and are issued by deficit round robin with the requester's
+  port weight, which every read request carries. Consecutive read responses of
+  a class share the rows of one source-queue entry.
 - Eight virtual channels (a request and a response VC per traffic class),
   16-slot flits with messages packed at any slot offset, and two-level
   deficit-weighted arbitration over classes and ports with two grants per cycle.
@@ -66,7 +69,11 @@ nets, `make test` runs every unit and top-level test on fixed seeds in both
 simulators, and `make mutants` runs the mutant table of `dv/mutants/` against
 the unit tests. `.ci/run` runs all four. `make synth` synthesizes and times the
 endpoint (see `syn/README.rst`), and `make model` runs the protocol models with
-rumur. The house tools and their versions are described in `tools/README.rst`.
+rumur. `make coverage` builds the Verilator tests again with line coverage and
+reports lines, branches and the test plan's cover points, and `make formal`
+runs the SymbiYosys checks of `dv/formal/`; neither is part of CI yet (see
+Known issues). The house tools and their versions are described in
+`tools/README.rst`.
 
 On 8 cores, `.ci/run` on a clean clone took about 30 minutes: `make test`
 (95 tests) took 1,277 s of wall time and 6,820 s of CPU time with an empty
