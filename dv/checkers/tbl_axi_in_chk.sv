@@ -64,7 +64,10 @@ module tbl_axi_in_chk (
     input logic [3:0] rq_write,
     input logic rq_take,
     input logic rq_want,
-    input logic rq_head
+    input logic rq_head,
+    input logic close_valid,
+    input logic [4:0] close_nmsg,
+    input logic [35:0] cl_cnt
 );
 
   localparam int MAX_OUTSTANDING = 256;
@@ -348,6 +351,41 @@ module tbl_axi_in_chk (
     end
   endgenerate
 
+  // Count merged bursts, and each time a class reaches its limit or its staging rows
+  longint unsigned cover_merged = 0;
+  longint unsigned cover_at_limit = 0;
+  longint unsigned cover_staging_full = 0;
+  logic [3:0] at_limit, at_limit_q;
+  logic [3:0] staging_full, staging_full_q;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      at_limit[c] = cfg_class_limit[9*c+:9] != 9'd0 && cl_cnt[9*c+:9] >= cfg_class_limit[9*c+:9];
+      staging_full[c] = int'(cl_rows[9*c+:9]) + 2 > CLASS_ROWS;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_limit_q <= '0;
+      staging_full_q <= '0;
+    end else begin
+      at_limit_q <= at_limit;
+      staging_full_q <= staging_full;
+      if (close_valid && close_nmsg > 5'd1) cover_merged <= cover_merged + 1;
+      cover_at_limit <= cover_at_limit + 64'($countones(at_limit & ~at_limit_q));
+      cover_staging_full <= cover_staging_full + 64'($countones(staging_full & ~staging_full_q));
+    end
+  end
+
+  final
+    $display(
+        "COVER %m: %0d merged bursts, %0d times a class at its outstanding limit, %0d times a class with its staging rows full",
+        cover_merged,
+        cover_at_limit,
+        cover_staging_full
+    );
+
 endmodule
 
 bind tbl_axi_in tbl_axi_in_chk u_chk (
@@ -450,5 +488,8 @@ bind tbl_axi_in tbl_axi_in_chk u_chk (
     .rq_write(u_rdq.bk_write),
     .rq_take(is_take),
     .rq_want(is_want),
-    .rq_head(u_rdq.hd_valid_q[u_rdq.wn_list])
+    .rq_head(u_rdq.hd_valid_q[u_rdq.wn_list]),
+    .close_valid(pa_close),
+    .close_nmsg(pa_nmsg),
+    .cl_cnt({u_txn.cl_cnt_q[3], u_txn.cl_cnt_q[2], u_txn.cl_cnt_q[1], u_txn.cl_cnt_q[0]})
 );

@@ -25,7 +25,9 @@ module tbl_replay_chk (
     input wire rd1_held_q,
     input wire ev_replay,
     input wire ev_timeout,
-    input wire rp_link_fail
+    input wire rp_link_fail,
+    input wire nak_start,
+    input wire replay_start
 );
 
   // Count failures, so a testbench can fold them into its own result
@@ -115,6 +117,27 @@ module tbl_replay_chk (
       lc_flush |=> unacked == 10'd0 && !rp_replay_active && !rp_replay_valid)
   else fail("a_flush_empties");
 
+  // Count NAKs taken, timeouts, and replays started again while one runs
+  longint unsigned cover_nak = 0;
+  longint unsigned cover_timeout = 0;
+  longint unsigned cover_restart = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (nak_start) cover_nak <= cover_nak + 1;
+      if (ev_timeout) cover_timeout <= cover_timeout + 1;
+      if (replay_start && rp_replay_active) cover_restart <= cover_restart + 1;
+    end
+  end
+
+  final
+    $display(
+        "COVER %m: %0d NAKs, %0d replay timeouts, %0d replays restarted",
+        cover_nak,
+        cover_timeout,
+        cover_restart
+    );
+
 endmodule
 
 bind tbl_replay tbl_replay_chk u_chk (
@@ -142,5 +165,7 @@ bind tbl_replay tbl_replay_chk u_chk (
     .rd1_held_q      (rd1_held_q),
     .ev_replay       (ev_replay),
     .ev_timeout      (ev_timeout),
-    .rp_link_fail    (rp_link_fail)
+    .rp_link_fail    (rp_link_fail),
+    .nak_start       (nak_start),
+    .replay_start    (replay_start)
 );

@@ -32,7 +32,8 @@ module tbl_rxbuf_chk #(
     input logic [10:0] ram_rows[8],
     input logic [10:0] ram_rows_inc[8],
     input logic [10:0] ram_rows_dec[8],
-    input logic [35:0] free_count
+    input logic [35:0] free_count,
+    input logic [16*13-1:0] occ
 );
 
   localparam int ROWS = 1024;
@@ -169,6 +170,35 @@ module tbl_rxbuf_chk #(
         cn_req_valid[g] |-> int'(cn_req_vc[3*g+:3]) / (8 / NCONS) == g);
   end
 
+  // Count each time a VC comes to hold slots of both pools, and the write queue passes four rows
+  longint unsigned cover_both_pools = 0;
+  longint unsigned cover_wq_over_four = 0;
+  logic [7:0] both_pools, both_pools_q;
+  logic wq_over_four_q;
+
+  always_comb begin
+    for (int v = 0; v < 8; v++) both_pools[v] = occ[26*v+:13] != 13'd0 && occ[26*v+13+:13] != 13'd0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      both_pools_q   <= '0;
+      wq_over_four_q <= 1'b0;
+    end else begin
+      both_pools_q <= both_pools;
+      wq_over_four_q <= wq_count > 4'd4;
+      cover_both_pools <= cover_both_pools + 64'($countones(both_pools & ~both_pools_q));
+      if (wq_count > 4'd4 && !wq_over_four_q) cover_wq_over_four <= cover_wq_over_four + 1;
+    end
+  end
+
+  final
+    $display(
+        "COVER %m: %0d times a VC charged both pools, %0d times the row-write queue over four rows",
+        cover_both_pools,
+        cover_wq_over_four
+    );
+
 endmodule
 
 bind tbl_rxbuf tbl_rxbuf_chk #(
@@ -203,5 +233,6 @@ bind tbl_rxbuf tbl_rxbuf_chk #(
     .ram_rows    (rb_ram_rows_q),
     .ram_rows_inc(rb_ram_rows_inc_q),
     .ram_rows_dec(rb_ram_rows_dec_q),
-    .free_count  (rb_free_count)
+    .free_count  (rb_free_count),
+    .occ         (rb_occ)
 );

@@ -18,6 +18,8 @@ module tbl_tx_arb_chk #(
     input logic grant2,
     input logic [1:0] gnt_valid_q,
     input logic [2*SRC_W-1:0] gnt_src_q,
+    input logic [5:0] gnt_vc_q,
+    input logic [1:0] gnt_pool_q,
     input logic signed [13:0] port_def_q[NSRC],
     input logic signed [13:0] vc_def_q[8]
 );
@@ -76,6 +78,26 @@ module tbl_tx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) def_ok)
   else $error("deficit out of range");
 
+  // Count cycles of two grants, and of two on one pool
+  longint unsigned cover_two_grants = 0;
+  longint unsigned cover_two_one_pool = 0;
+  wire same_pool = gnt_pool_q[0] == gnt_pool_q[1] &&
+      (gnt_pool_q[0] || gnt_vc_q[2:0] == gnt_vc_q[5:3]);
+
+  always @(posedge clk) begin
+    if (rst_n && gnt_valid_q == 2'b11) begin
+      cover_two_grants <= cover_two_grants + 1;
+      if (same_pool) cover_two_one_pool <= cover_two_one_pool + 1;
+    end
+  end
+
+  final
+    $display(
+        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool",
+        cover_two_grants,
+        cover_two_one_pool
+    );
+
 endmodule
 
 bind tbl_tx_arb tbl_tx_arb_chk #(
@@ -96,6 +118,8 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .grant2         (grant2),
     .gnt_valid_q    (gnt_valid_q),
     .gnt_src_q      (gnt_src_q),
+    .gnt_vc_q       (gnt_vc_q),
+    .gnt_pool_q     (gnt_pool_q),
     .port_def_q     (port_def_q),
     .vc_def_q       (vc_def_q)
 );

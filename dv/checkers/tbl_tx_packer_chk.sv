@@ -125,6 +125,73 @@ module tbl_tx_packer_chk #(
       !rst_n |-> src_ready == '0 && !pk_flit_valid && pk_debit_valid == 2'b00)
   else $error("ready or valid set in reset");
 
+  // Count the kinds of the slots sent, and flits with three whole 64-byte writes
+  longint unsigned cover_kind[4] = '{0, 0, 0, 0};
+  longint unsigned cover_three_writes = 0;
+  longint unsigned cover_at_cap = 0;
+  longint unsigned cover_shared_empty = 0;
+  wire flit_taken = pk_flit_valid && pk_flit_ready && !lc_flush;
+
+  always @(posedge clk) begin
+    if (rst_n && flit_taken) begin
+      int writes;
+      logic [127:0] header;
+      writes = 0;
+      for (int s = 1; s < 16; s++) begin
+        cover_kind[pk_flit_kinds[2*(s-1)+:2]] += 1;
+        header = pk_flit_data[128*s+:128];
+        if (s + 4 < 16 && pk_flit_kinds[2*(s-1)+:2] == 2'd1 && header[1:0] == 2'd1 &&
+            header[10:6] == 5'd4 && !header[11] && pk_flit_kinds[2*s+:8] == 8'b10_10_10_10)
+          writes++;
+      end
+      if (writes == 3) cover_three_writes += 1;
+    end
+  end
+
+  // Count each time a VC reaches its cap, and the shared pool runs out of credit
+  logic [7:0] at_cap, at_cap_q;
+  logic shared_empty, shared_empty_q;
+  always_comb begin
+    at_cap = '0;
+    shared_empty = 1'b0;
+    for (int v = 0; v < 8; v++) begin
+      if (trk_sh_used[13*v+:13] != 13'd0 && trk_sh_used[13*v+:13] >= cfg_vc_cap[13*v+:13])
+        at_cap[v] = lc_up;
+      if (trk_sh_used[13*v+:13] != 13'd0 && trk_sh_avail == 13'd0) shared_empty = lc_up;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_cap_q <= '0;
+      shared_empty_q <= 1'b0;
+    end else begin
+      at_cap_q <= at_cap;
+      shared_empty_q <= shared_empty;
+      cover_at_cap <= cover_at_cap + 64'($countones(at_cap & ~at_cap_q));
+      if (shared_empty && !shared_empty_q) cover_shared_empty <= cover_shared_empty + 1;
+    end
+  end
+
+  function automatic longint unsigned least_kind();
+    longint unsigned least = cover_kind[0];
+    for (int k = 1; k < 4; k++) if (cover_kind[k] < least) least = cover_kind[k];
+    return least;
+  endfunction
+
+  final
+    $display(
+        "COVER %m: every slot kind at least %0d times (%0d header, %0d data, %0d strobe, %0d empty), %0d flits with three 64-byte writes, %0d VCs reaching their cap, %0d times the shared pool empty",
+        least_kind(),
+        cover_kind[1],
+        cover_kind[2],
+        cover_kind[3],
+        cover_kind[0],
+        cover_three_writes,
+        cover_at_cap,
+        cover_shared_empty
+    );
+
 endmodule
 
 bind tbl_tx_packer tbl_tx_packer_chk #(
