@@ -327,6 +327,48 @@ reach an event and does not is reported as a failure.
 * the row-write queue holding more than four rows
 * a NAK, a replay timeout, a replay restarted, a sync rejected
 
+The top-level testbenches count the flit types, the opcodes, the strobe slots,
+the bursts, the continued messages and the rejected syncs. The other points are
+counted by the bound checker of the unit in which they happen, so the unit
+testbenches count them too. Each of these checkers prints its counts once, at
+the end of the simulation, on a line that starts with ``COVER`` and the
+instance name, so a top-level test prints one line for each of its two
+instances. An event that lasts several cycles is counted once, in the cycle it
+begins.
+
+=====================================  ======================  ==========================================
+Point                                  Checker                 Counted when
+=====================================  ======================  ==========================================
+every slot kind                        ``tbl_tx_packer_chk``   the smallest of the counts of header, data,
+                                                               strobe and empty payload slots in the
+                                                               flits the packer hands on
+flit with three 64-byte writes         ``tbl_tx_packer_chk``   a flit holds three write headers of 64
+                                                               bytes without strobes, each followed by
+                                                               its four data slots
+both pools charged                     ``tbl_rxbuf_chk``       a VC comes to hold slots of its reserved
+                                                               pool and of the shared pool at once
+VC at its cap                          ``tbl_tx_packer_chk``   the shared slots of a VC reach its
+                                                               ``VC_CAP`` at the sender while the link is
+                                                               up
+shared pool empty                      ``tbl_tx_packer_chk``   the sender's shared-pool credit reaches
+                                                               zero while a VC holds shared slots
+two grants in one cycle                ``tbl_tx_arb_chk``      a cycle with two grants
+two grants on one pool in one cycle    ``tbl_tx_arb_chk``      both grants of a cycle charge the shared
+                                                               pool, or the reserved pool of one VC
+merged HBM burst                       ``tbl_axi_in_chk``      a burst is closed with more than one
+                                                               message in it
+class at its outstanding limit         ``tbl_axi_in_chk``      the outstanding transactions of a class
+                                                               reach a nonzero ``CLASS_LIMIT``
+staging full                           ``tbl_axi_in_chk``      the staging rows of a class leave no room
+                                                               for a two-beat read within its 192 rows
+row-write queue over four rows         ``tbl_rxbuf_chk``       the write queue of the receive buffer
+                                                               comes to hold more than four rows
+NAK                                    ``tbl_replay_chk``      a NAK in the window starts a replay
+replay timeout                         ``tbl_replay_chk``      the replay timer expires
+replay restarted                       ``tbl_replay_chk``      a NAK or a timeout starts a replay while
+                                                               a replay is running
+=====================================  ======================  ==========================================
+
 Code coverage
 -------------
 
@@ -406,19 +448,53 @@ Cover points
 that counts it, and the report sums each count over the logs of the run.
 A point whose count is zero over the whole run was never reached, and a point
 that no log line counts cannot be checked. Both fail the target. The flit
-types are counted on the channel, in both directions. No testbench prints a
-count yet for these points of the list above:
+types are counted on the channel, in both directions. The counts of the bound
+checkers are summed over every instance of every test in the run, the unit
+tests included. Verilator runs no ``final`` block after a ``$stop``, so a test
+that fails prints no checker counts in that simulator.
 
-* every slot kind, and flits with three 64-byte writes
-* both pools charged, a VC at its cap, the shared pool empty
-* two grants in one cycle, and two grants on one pool in one cycle
-* merged HBM bursts, a class at its outstanding limit, staging full
-* the row-write queue holding more than four rows
-* a NAK, a replay timeout and a replay restarted
+The unit tests reach every point that the checkers count. The table gives the
+tests that reached each point in single runs in the house simulator. The unit
+tests and ``uc1_random_l200``, ``uc2_lossy_l200``, ``lossy_timeout`` and
+``pool_empty_at_cap`` ran through ``dv/run_tests.py --sim house``, and
+``review_hbm_merge``, ``class_stall_staging`` and ``uc1_stream64`` ran in the
+house simulator with the plusargs of their lines in ``dv/tests/tests.txt``.
 
-Some of them are the aim of a directed test (``pool_empty_at_cap`` drives two
-VCs to their caps and fills the shared pool), but these tests print no count,
-so the report still lists the points as not counted.
+=====================================  =================================================
+Point                                  Tests that reached it
+=====================================  =================================================
+every slot kind                        ``tx_packer``, ``tx_packer_switch`` and every
+                                       top-level test above
+flit with three 64-byte writes         ``tx_packer``, ``tx_packer_switch``,
+                                       ``uc1_stream64``, ``review_hbm_merge``,
+                                       ``class_stall_staging``, ``uc1_random_l200``,
+                                       ``uc2_lossy_l200``
+both pools charged                     ``rxbuf`` and every top-level test above
+VC at its cap                          ``tx_packer``, ``pool_empty_at_cap``
+shared pool empty                      ``tx_packer``, ``tx_packer_switch``,
+                                       ``pool_empty_at_cap``, ``class_stall_staging``
+two grants in one cycle                ``tx_packer``, ``tx_packer_switch`` and every
+two grants on one pool in one cycle    top-level test above
+merged HBM burst                       ``axi_in``, ``review_hbm_merge``,
+                                       ``uc1_stream64``
+class at its outstanding limit         ``axi_in``, ``pool_empty_at_cap``
+staging full                           ``axi_in``, ``uc1_stream64``,
+                                       ``class_stall_staging``
+row-write queue over four rows         ``rxbuf``
+NAK                                    ``replay``, ``uc2_lossy_l200``
+replay timeout                         ``replay``, ``lossy_timeout``
+replay restarted                       ``replay``
+=====================================  =================================================
+
+Only the ``rxbuf`` unit test fills the row-write queue past four rows, and only
+the ``replay`` unit test starts a replay while another is running. The
+top-level tests above did neither. In these runs ``axi_in`` missed its read
+rate for one class and ``pool_empty_at_cap`` its pool checks, with the same
+errors on the tree before the counts were added. Both still print their counts
+in the house simulator, but in Verilator they stop before their ``final``
+blocks, so a Verilator run counts merged bursts and staging full only from
+``review_hbm_merge``, ``uc1_stream64`` and ``class_stall_staging``, and a class
+at its outstanding limit from no test while both fail.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
@@ -472,8 +548,9 @@ past the strobes that is not       does not carry write data; this may be
 written (two points)               unreachable, and is not excluded
 =================================  =================================================
 
-Of the cover points, every counted one was reached, and the 14 listed above as
-not counted fail the target.
+Of the cover points, every counted one was reached. That run was made before
+the bound checkers counted their points, so the 14 points in their table were
+reported as not counted.
 
 Cost
 ~~~~
@@ -500,9 +577,9 @@ endpoint build goes to the test program, which carries no points.
 The unit testbenches cost about 50% more to compile and 30% more to run. The
 endpoint build and runs are the largest part of the Verilator work in
 ``make test``, so ``make test`` could build with coverage always and leave
-``make coverage`` only to merge and report. ``make coverage`` is not part of CI
-yet, because it fails on the cover points that no testbench counts, so it keeps
-its own builds and ``make test`` stays as it is.
+``make coverage`` only to merge and report. ``make coverage`` has not been run
+in full since the checkers count their points, and it is not part of CI, so it
+keeps its own builds and ``make test`` stays as it is.
 
 Protocol models
 ---------------
