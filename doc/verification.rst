@@ -492,9 +492,10 @@ top-level tests above did neither. In these runs ``axi_in`` missed its read
 rate for one class and ``pool_empty_at_cap`` its pool checks, with the same
 errors on the tree before the counts were added. Both still print their counts
 in the house simulator, but in Verilator they stop before their ``final``
-blocks, so a Verilator run counts merged bursts and staging full only from
-``review_hbm_merge``, ``uc1_stream64`` and ``class_stall_staging``, and a class
-at its outstanding limit from no test while both fail.
+blocks. Of the tests above, a Verilator run can then count merged bursts only
+from ``review_hbm_merge`` and ``uc1_stream64``, staging full only from
+``uc1_stream64`` and ``class_stall_staging``, and a class at its outstanding
+limit from none while both fail.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
