@@ -93,113 +93,100 @@ link.
 
 | Figure | Target | Measured |
 |---|---|---|
-| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 90.9 to 92.9% |
-| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 87.1 to 89.6% |
-| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 85.1 to 88.0% |
-| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 89.9 / 88.5% (90.0 / 89.4% with fixed classes) |
+| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 91.19 to 93.17% |
+| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 89.41 to 90.67% |
+| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 86.87 to 89.58% |
+| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 91.05 / 90.88% (89.97 / 90.06% with fixed classes) |
 | flit capacity used, saturated 256 B writes of four ports (`uc4_weights_writes`) | | 93.3% |
-| link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 94.7 / 94.8% |
-| flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 14.3 / 14.2% |
-| read responses of streamed 64 B reads (`review_hbm_merge`) | >= 90% | 63.7% |
-| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 74.6 / 69.7% |
-| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 58.0 / 56.5% |
-| shares of the other ports and VCs with one port's RREADY low (`uc3_rready_l200`, `_l400`) | >= 95% | 92.4 to 106.5%, 88.6 to 107.0% |
-| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 89.9 to 104.7%, 94.8 to 104.0% |
+| link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 99.44 / 99.39% |
+| flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 100.0 / 100.0% |
+| read responses of streamed 64 B reads, return link capacity (`review_hbm_merge`) | >= 90% | 92.96% |
+| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 75.22 / 69.23% |
+| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 60.26 / 58.32% |
+| shares of the other ports and VCs with one port's RREADY low (`uc3_rready_l200`, `_l400`) | >= 95% | 90.97 to 116.40%, 92.61 to 108.50% |
+| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 94.56 to 105.16%, 96.83 to 98.97% |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
-| port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 (`uc4_weights_writes`) | within 3% of its weight | 13.18, 12.40, 24.81, 49.61% |
-| the same at L = 200 (`uc4_weights_writes_l200`) | within 3% of its weight | 13.18, 12.41, 24.80, 49.61% |
-| the same with 256 B reads, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 24.7 to 25.2% each |
-| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 508 to 710 transactions each in 10,000 cycles |
+| port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 13.18, 12.40, 24.81, 49.61% |
+| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 49.99 to 50.00% |
+| the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 24.99, 50.00% |
+| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 546 to 648 reads or writes per port in 10,000 cycles |
 | lone 64 B write to its B response (`merge_lone_write`) | <= 1,944 cycles | 970 to 1,008 cycles |
-| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.05 to 0.12% |
+| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.08% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 249 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 96.6 / 96.3% |
-| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.3 / 96.2% |
-| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.5 / 71.4% |
-| request VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 65.1 to 71.1% |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 96.63 / 96.26% |
+| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.25 / 96.18% |
+| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.47 / 71.38% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.64 to 102.31% |
 | VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 14.70, 14.95, 29.69, 40.65% |
 | standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.25 to 0.38%, 249 cycles |
-| flit capacity used, 64-256 B reads and writes, packer alone (`tx_packer`) | >= 90% | 97.7% |
-| flits with three 64 B writes, packer alone (`tx_packer`) | >= 95% | 100% |
+| flit capacity used, 64-256 B reads and writes, packer alone (`tx_packer`) | >= 90% | 97.8% |
+| flits with three 64 B writes, packer alone, with and without gaps in the supply (`tx_packer`) | >= 95% | 100% |
+| read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | response rows drained per cycle, outbound bridge alone (`axi_out_drain`) | 1 | 0.99 to 1.0 |
-| mutants killed, proved equivalent or waived (`make mutants`) | 28 of 28 | 25 killed, 1 proved, 2 waived |
-| worst setup slack at 450 MHz, slow corner, units kept apart (`make synth`) | >= 0 ps | -502.4 ps |
-| setup slack, estimate after layout (`make synth`) | >= 0 ps | -223 ps |
-| registers, area with macros (`make synth`) | | 443,360, 602,197 um2 |
+| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | MUTANTS_FIGURE |
+| worst setup slack at 450 MHz, slow corner, units kept apart (`make synth`) | >= 0 ps | -301.7 ps |
+| setup slack, estimate after layout (`make synth`) | >= 0 ps | -136 ps |
+| registers, area with macros (`make synth`) | | 473,747, 647,400 um2 |
 
 Every data, order and response check of the top-level tests passes, with and
-without loss and across resets, except the known failure below. Every sync
+without loss and across resets, except the known failures below. Every sync
 flit is checked at the top level against the receiver's freed counts and the
 accept rule, and at the end of each lossy test the sender's credit view of
 every (VC, pool) equals the receiver's free slots exactly. The slot breakdown
 printed by each throughput test names where the remaining capacity goes: in
-use case 1 at L = 300 and 400, 10 to 14% of payload slots leave empty while
-messages wait behind the packer's latency, and under 0.7% wait for credits.
+use case 1 at L = 300 and 400, 9 to 12% of payload slots leave empty while
+messages wait behind the packer's latency, and under 0.6% wait for credits.
 
 ## Known issues
 
-- Use case 1 meets 90% at L = 200 but reaches 87.1 to 89.6% at L = 300 and
-  85.1 to 88.0% at L = 400 (`uc1_random_l300`, `uc1_random_l400` and their
-  second seeds). The slot monitor charges 10 to 14% of slots to idle flits sent
-  while messages waited behind the packer's latency and under 0.7% to
-  credits. `uc1_class_change` reaches 88.5 to 90.0% at L = 300, with and
-  without class changes. The second seeds repeat the request streams of
-  requesters 0, 2, 4 and 6, of HBM 0 and of one channel direction, because
-  the endpoint testbench's seed function gives seeds 1 and 2 the same
-  sequence there.
-- Streamed 64 B writes fill 94.7% of the link, but only 14% of the data flits
-  carry three whole writes, against 95% (`uc1_stream64`): the packer places
-  each message at the next free slot, and nothing groups three writes into
-  one flit.
-- Streamed 64 B reads fill 63.7% of the return link against 90%
-  (`review_hbm_merge`). The inbound bridge sends at most one read response row
-  per cycle per class, because a source queue takes one row per cycle and a
-  row cannot hold the end of one message and the start of the next.
-- Weighted issue of reads at the inbound bridge is specified but not built
-  (design-review case R6, review cases C6 and C7), so with reads every port
-  gets 25% (`uc4_weights_reads`, `_l200`). With writes the weight-1 port 0
-  gets 13.18% against 12.5% (5.4% over its share).
-- Lossy throughput is 74.6 / 69.7% at L = 200 and 58.0 / 56.5% at L = 400
+- Use case 1 reaches 89.41 to 90.67% at L = 300 (one of four directions below
+  90%) and 86.87 to 89.58% at L = 400 (`uc1_random_l300`, `uc1_random_l400`
+  and their second seeds). The slot monitor charges 9 to 12% of slots to idle
+  flits sent while messages waited behind the packer's latency and under 0.6%
+  to credits.
+- Lossy throughput is 75.22 / 69.23% at L = 200 and 60.26 / 58.32% at L = 400
   against 85% (`uc2_lossy_l200`, `_l400`). Go-back-N bounds it near 82.6% and
-  70.4% (design-review finding 2); at L = 400 4.5% of slots in one direction
-  also wait for credits.
-- Use case 3 misses its 95% share for some ports and VCs: 4 and 5 of 23 shares
-  with one port's RREADY low (lowest 88.6%), and 3 and 1 of 9 with one class
-  stalled at HBM (lowest 89.9%). The two phases of each test draw different
-  random requests, so each share carries a few percent of sampling noise.
-- `lossy_replay_credit` fails, listed in `dv/tests/known_failures.txt`. With
-  the three-row packer and the reworked inbound bridge its stimulus no longer
-  makes a standalone credit flit leave during or right after a replay, and
-  the test stops on its own check that the case was reached.
-- `credit_flit_single_index` never sees a credit flit with a single pending
-  index, because a credit flit is sent only when more than four pairs are
-  due; the test checks every credit flit against the freed counts instead.
-  The credit pipeline model's case of two draws one cycle apart is covered
-  only by the `credit` unit test.
-- Switch build: lossy throughput is 71.5 / 71.4% against 85%
-  (`sw_uc2_lossy_l200`); with one stream's ready held low, the request VCs 0
-  to 3 keep 65.1 to 71.1% of the fair share against 95% (`sw_uc3_ready_low`,
-  whose fair share is the baseline total divided by seven, not the endpoint's
-  definition); and the weighted shares over 100,000 cycles are 14.70, 14.95,
-  29.69 and 40.65% against 1:1:2:4 (`sw_uc4_weights`). The weight-4 VC got
-  45.8% with the two-row packer; the cause of the drop has not been found.
-- Timing at 450 MHz is missed by 502.4 ps with the units kept apart, in the
-  inbound bridge's fetch stage (`u_axi_in.u_fetch`, from the parser's
-  remaining count to the head row), then the receive buffer (-221.5 ps), the
-  arbiter (-210.7 ps), the response consumer's row queue (-181.3 ps), the
-  receive buffer's free lists (-155.7 ps), the credit tracker (-126.0 ps) and
-  the request parser (-103.0 ps). The layout estimate misses by 223 ps.
+  70.4% (design-review finding 2).
+- Use case 3 misses its 95% share for some ports and VCs: 3 of 23 shares at
+  L = 200 and 2 of 23 at L = 400 with one port's RREADY low (lowest 90.97%),
+  and 4 of 9 with one class stalled at HBM at L = 200 (lowest 94.56%; none at
+  L = 400). The two phases of each test draw different random requests, so
+  each share carries a few percent of sampling noise.
+- With saturated 256 B writes the weight-1 port 0 gets 13.18% against 12.5%
+  (5.4% over its share, `uc4_weights_writes`, `_l200`).
+- The inbound bridge sends 128 and 256 B read responses of one class at 62%
+  and 66% of line rate (`axi_in`), because a response source takes one row per
+  cycle and a group of responses holds at most 19 slots. Two rows per cycle
+  per response source would be needed.
+- The parser opens read bursts only while every source port has at least
+  eight free entries in the read queues. With one peer this never binds;
+  behind a switch, one port's full queue would hold back the reads of every
+  port.
+- `uc2_lossy_l400` and `credit_flit_single_index` fail on their own checks that
+  their case was reached, and are listed in `dv/tests/known_failures.txt`
+  (every data, order and credit check passes). With the new seed function,
+  seed 2 at L = 400 corrupts no idle flit. With read requests taken into the
+  inbound read queues at once, holding both HBMs no longer makes more than
+  four credit pairs due together, so no credit flit is sent.
+- Switch build: lossy throughput is 71.47 / 71.38% against 85%
+  (`sw_uc2_lossy_l200`), and the weighted shares over 100,000 cycles are
+  14.70, 14.95, 29.69 and 40.65% against 1:1:2:4 (`sw_uc4_weights`). The
+  weight-4 VC's source queue runs dry while the link is 99% busy: its two-row
+  staging stage is full in about 30% of cycles, so it loses its quantum.
+- Timing at 450 MHz is missed by 301.7 ps with the units kept apart, in the
+  source queue's walk over the headers of a grouped row, then the inbound
+  parser (-265.5 ps), its fetch stage (-251.8 ps) and the outbound response
+  row queue (-131.3 ps). The layout estimate misses by 136 ps.
   `syn/README.rst` lists every unit.
 - Storage still in flops: the packer's staging stage and held rows, the
   outbound bridge's tag state and write-tag free lists (about 170,000 bits),
-  the receive tail rows and row-write queue, the inbound bridge's issue queue
-  and its four burst images. `doc/design.rst` gives the reason for each. The
-  register count rose to 443,360 with the pipelining for timing.
-- `tbl_rxbuf` (715 lines), `tbl_tx_arb` (706), `tbl_axi_in_rsp` (649) and
-  `tbl_axi_in_req` (635) are past the size at which the house style splits a
-  module. Some neighbours of the response order lists keep short names
-  (`al_*`, `rt_*`, `kh_*`, `cx_*`, `bk_*`).
+  the receive tail rows and row-write queue, the inbound bridge's issue queue,
+  burst images and the two head bursts of each read queue. `doc/design.rst`
+  gives the reason for each.
+- `tbl_axi_in_req` (696 lines) and `tbl_axi_in_rsp` (610) are past the size at
+  which the house style splits a module. The read and write trackers keep the
+  short register names `al_*_q` and `rt_*_q`.
 - Four ports of one class that alternate message by message reach 76% of the
   write rate at the inbound bridge alone, because their blocks fill together
   and the bridge opens one burst per cycle (`axi_in` unit test).
@@ -207,14 +194,21 @@ messages wait behind the packer's latency, and under 0.7% wait for credits.
   cycle a new piece is linked behind it, so that bypass is untested.
 - Mutants: M07 and M25 (reset values of registers read only under a valid
   bit) are waived with their reasons, not proved, and M26 is proved equal by
-  a SymbiYosys miter, not by eqy or mcy. M14 left the table because its line
-  is gone; M01 to M04, M20 and M24 follow their signals into reworked lines
-  with the same operators.
+  a SymbiYosys miter, not by eqy or mcy. M11 and M14 left the table because
+  their lines are gone, and M31 and M32 were added by a later draw.
+- `make coverage` and `make formal` are not part of CI. A second set of
+  coverage builds does not fit the two-hour CI run on 2 cores, and
+  `make coverage` has not been run in full on this tree. Run in pieces on the
+  tree before the latest merges, it gave 942 of 942 lines and 1,269 of 1,274
+  branches. The checks of `make formal` are bounded and shallow: the credit
+  loop holds for 6 cycles from reset, too few for a freed slot to return to
+  the sender, and the receive buffer's free list for 24. k-induction did not
+  finish, and the RTL has no parameters for fewer VCs or narrower counters,
+  so the credit check runs at 8 VCs with traffic on 2 and 13-bit counters
+  rather than at 2 VCs and 6-bit counters. Replay order is not proved.
 - `make test` takes about 21 minutes on 8 cores against the aim of ten, most
-  of it the endpoint testbench's Verilator build, whose test programs form
-  one function of about 337,000 lines.
-- Not built or not yet run: line and branch coverage, the formal proofs, and
-  place and route.
+  of it the endpoint testbench's Verilator build.
+- Place and route has not been run.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
