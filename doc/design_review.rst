@@ -129,7 +129,7 @@ First review
      - high
      - Registered eligibility bits, a conservative second grant and deficits
        with overdraft, so the pick is register to find-first to register.
-     - synthesis and timing of the endpoint (not run yet)
+     - ``make synth`` (the arbiter meets 450 MHz with +4.9 ps; see ``syn/README.rst``)
 
 One remark needs no change to the design. No single cap suits both one busy VC
 at 90% of the link (a cap of at least about 5,700 slots) and isolation with the
