@@ -470,8 +470,8 @@ A header looks up the burst of its port and class and joins it when it is of
 the same kind (read or full write) and source die, starts at the burst's end
 slot and lies in the burst's aligned 256-byte block, and the burst holds fewer
 than 16 messages. A header that cannot join closes its source's burst and
-opens a new one in the same place, so the bursts of one port and class reach
-the issue queue in VC order. A header of a source without a burst opens one in
+opens a new one in the same place, so the write bursts of one port and class
+reach the issue queue, and its read bursts their read queue, in VC order. A header of a source without a burst opens one in
 a free place, or else closes the burst in the next place in turn and takes it.
 Partial writes open a burst of their own and are never joined.
 
@@ -554,8 +554,9 @@ it past ``TBL_MSG_MAX_SLOTS`` (19) slots, so the arbiter's credit bits stay
 valid, and every row of a group but the last is full. Three 64-byte responses
 then fill two rows, so a class sends 7.5 slots per cycle, the link's rate.
 
-A row of a group holds at most two responses, the end of one and the start of
-the next, and it completes at most one transaction, because the four classes
+A row of a group may hold the end of one response and the start of the next,
+and the headers of up to four short responses, and it completes at most one
+transaction, because the four classes
 share one retire per cycle. The emitter never waits for a response to start a
 group. When the next response has not landed, the row leaves without it, and
 a row that waits for its source stays unchanged. At a flush the open group is

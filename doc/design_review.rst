@@ -6,8 +6,9 @@ in it and who were given only the requirements and the plan. Each finding below
 came with a concrete failing case. The plan was fixed for every finding, and each
 has a test or run that covers it. The second table holds the cases of a later
 review of the plan and the requirements, in which nothing was run. The third
-holds the review of four later changes to the architecture, made from the
-documents alone, and says for each case whether the design has been changed.
+holds the review of four later changes to the architecture, and the fourth the
+review of the read queues and grouped read responses, both made from the
+documents alone. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -314,3 +315,70 @@ built.
      - low
      - Rewrite the ordering table for per-ID order at the responses.
      - built; ``doc/interface.rst`` ordering table, ``same_id_class_change``
+
+Review of the read queues and grouped read responses
+----------------------------------------------------
+
+The reviewed changes are: read bursts waiting in 16 lists per source port and
+class and issued by deficit round robin with the requester's port weight, and
+read responses of a class grouped into source-queue entries of up to 19 slots.
+The review found the cases below after both were built, and none of them has
+been changed in the design yet. Two contradictions in the documents (the order
+of a read and a write of one port and class, and the number of responses in a
+row of a group) were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - One port sends unmerged 64-byte reads in separate blocks, so its list
+       backs up into RAM. Each burst then takes the port's single-port RAM
+       twice (its write on arrival and its refill read), so the port issues
+       at most 0.5 bursts per cycle, a third of the link.
+     - medium
+     - Two RAM banks per port, each arrival placed in the bank that the next
+       refill does not read.
+     - not fixed; no test yet (``axi_in`` with unmerged reads of one port)
+   * - Q2
+     - With a class stalled at HBM and a low ``CLASS_LIMIT``, one port's reads
+       of that class fill its list until fewer than eight entries are free.
+       The parser then opens no read of any port and stops on the read header,
+       so every request VC stops, writes of other classes included.
+     - medium
+     - Check the free entries of the header's own port against that port's
+       open read bursts.
+     - not fixed; no test yet
+   * - Q3
+     - ``CLASS_LIMIT`` 8 and writes of the class opening one per cycle: each
+       freed transaction index is taken by the next write, and a read, which
+       is picked only when two indices are free, waits as long as the writes
+       last.
+     - medium
+     - Hold back write opens of a class while a read of it waits one index
+       short, and check the head burst's own beat count.
+     - not fixed; no test yet
+   * - Q4
+     - With ``CLASS_LIMIT`` 1, a legal value, no read of that class is ever
+       issued, because the pick asks room for a two-beat read.
+     - medium
+     - Compare against the head burst's own beat count.
+     - not fixed; no test yet
+   * - Q5
+     - A weight lowered from 255 to 1 just after its list was credited keeps
+       that list's turn for up to 255 more 256-byte responses.
+     - low
+     - Clamp a list's deficit to 16 times its new weight when it changes.
+     - not fixed
+   * - Q6
+     - Behind a switch the read lists are keyed by port and class, not by
+       source die, so two dies can hold more than the 256 entries of a port
+       and two dies' weights for one port share one list.
+     - low
+     - Key the lists by die as well, or state the limit per peer.
+     - not fixed; the endpoint has a single peer

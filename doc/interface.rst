@@ -487,7 +487,8 @@ requests of different ports to one address        order free
 pieces of one burst at the HBM                    issued in request order within their class
 writes of one (port, class) at the HBM            issued and answered in request order
 merged HBM requests                               one burst, responses split back per message in order
-reads and writes of one (port, class) at the HBM  issued in their VC order
+reads of one (port, class) at the HBM             issued in their VC order
+a read and a write of one (port, class)           order free at the HBM
 ================================================  ==================================================
 
 The remote side keeps order only within a VC, so the port keeps one ID's

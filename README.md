@@ -124,7 +124,7 @@ link.
 | flits with three 64 B writes, packer alone, with and without gaps in the supply (`tx_packer`) | >= 95% | 100% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | response rows drained per cycle, outbound bridge alone (`axi_out_drain`) | 1 | 0.99 to 1.0 |
-| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | MUTANTS_FIGURE |
+| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved, 2 waived |
 | worst setup slack at 450 MHz, slow corner, units kept apart (`make synth`) | >= 0 ps | -301.7 ps |
 | setup slack, estimate after layout (`make synth`) | >= 0 ps | -136 ps |
 | registers, area with macros (`make synth`) | | 473,747, 647,400 um2 |
