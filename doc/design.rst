@@ -514,8 +514,8 @@ Every backlogged port of a class is credited 16 slots per weight unit whenever
 none of them has a positive deficit, a port keeps its turn while its deficit
 lasts, and each issued burst is charged its data slots. The weight is the one
 in the header of the latest burst of the list, and a list that empties loses
-its deficit. A class is picked only while its limit, its staging rows and the
-free transaction indices allow one more two-beat read. The list picked in the
+its deficit. A class is picked only while it is below its limit, its staging rows
+have room for two more and two transaction indices are free. The list picked in the
 previous cycle is picked again only when a second burst stands behind its head
 or lands in that cycle.
 

@@ -322,8 +322,8 @@ Review of the read queues and grouped read responses
 The reviewed changes are: read bursts waiting in 16 lists per source port and
 class and issued by deficit round robin with the requester's port weight, and
 read responses of a class grouped into source-queue entries of up to 19 slots.
-The review found the cases below after both were built, and none of them has
-been changed in the design yet. Two contradictions in the documents (the order
+The review found the cases below after both were built. None of them has been
+changed in the design yet, and Q4 turned out to be a fault of the text only. Two contradictions in the documents (the order
 of a read and a write of one port and class, and the number of responses in a
 row of a group) were corrected.
 
@@ -367,8 +367,10 @@ row of a group) were corrected.
      - With ``CLASS_LIMIT`` 1, a legal value, no read of that class is ever
        issued, because the pick asks room for a two-beat read.
      - medium
-     - Compare against the head burst's own beat count.
-     - not fixed; no test yet
+     - None needed in the design. The pick asks for one transaction below
+       the class limit, two staging rows and two free indices; only the text
+       of the read queues said two transactions, and it was corrected.
+     - not a fault of the design (checked against the RTL)
    * - Q5
      - A weight lowered from 255 to 1 just after its list was credited keeps
        that list's turn for up to 255 more 256-byte responses.

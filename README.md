@@ -160,12 +160,11 @@ messages wait behind the packer's latency, and under 0.6% wait for credits.
   cycle and a group of responses holds at most 19 slots. Two rows per cycle
   per response source would be needed.
 - The review of the read queues (`doc/design_review.rst`, cases Q1 to Q6)
-  found cases that are not fixed yet: with `CLASS_LIMIT` at 1 no read of that
-  class is issued (Q4), a read can wait as long as writes of its class keep
-  taking every freed transaction index (Q3), a class stalled at HBM with a low
-  `CLASS_LIMIT` can stop the parser and every request VC (Q2), and one port of
-  unmerged reads issues at most 0.5 bursts per cycle (Q1). None of them is
-  reached by a test yet.
+  found cases that are not fixed yet: a read can wait as long as writes of
+  its class keep taking every freed transaction index (Q3), a class stalled
+  at HBM with a low `CLASS_LIMIT` can stop the parser and every request VC
+  (Q2), and one port of unmerged reads issues at most 0.5 bursts per cycle
+  (Q1). None of them is reached by a test yet.
 - `uc2_lossy_l400` and `credit_flit_single_index` fail on their own checks that
   their case was reached, and are listed in `dv/tests/known_failures.txt`
   (every data, order and credit check passes). With the new seed function,
