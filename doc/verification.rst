@@ -151,7 +151,10 @@ Test                       Scenario
                            access in the first cycle after reset
 ``uc2_lossy``              one flit in 1,000 corrupted, of every type, and bursts of 8
                            flits dropped; nothing lost, duplicated or reordered; error
-                           counters consistent with the faults injected
+                           counters consistent with the faults injected. Idle flits are
+                           rare at saturation, so 4,000 cycles into the traffic the next
+                           idle, data and sync flit is corrupted in each direction that
+                           has not lost one of that type yet
 ``lossy_sync_corrupt``     sync flits corrupted three in a row, eight times
 ``lossy_wrap``             sequence numbers and credit counters wrap, with a loss burst
                            at the wrap

@@ -999,6 +999,7 @@ module tb_endpoint;
       ccfg[d].corrupt_run = 0;
       ccfg[d].wrap_drops = 0;
       ccfg[d].drop_now = 1'b0;
+      ccfg[d].corrupt_next_of = 8'h00;
     end
     wait_cycles(ccfg[0].latency + ccfg[1].latency + 100);
     for (int i = 0; i < NUM_INST; i++) begin
@@ -1160,6 +1161,23 @@ module tb_endpoint;
         drop_later(1, 14000);
       end
     endcase
+
+    // Arm the corruption of the next idle, data and sync flit in each direction that has not
+    // had one corrupted yet. Idle flits are rare at saturation, so a 1-in-1,000 draw alone can
+    // miss them.
+    if (mode == "random")
+      fork
+        begin
+          wait_cycles(4000);
+          if (ccfg[0].corrupt_one_in > 0)
+            for (int d = 0; d < NUM_INST; d++) begin
+              for (int k = 0; k < 4; k++)
+              if (k != 2 && cstat[d].corrupted_type[k] == 0) ccfg[d].corrupt_next_of[k] = 1'b1;
+              $display("[cycle %0d] corrupting the next flit of types %b on %0d->%0d", cycle,
+                       ccfg[d].corrupt_next_of, d, 1 - d);
+            end
+        end
+      join_none
 
     // Corrupt one sync and one credit flit in each direction
     if (mode != "sync_corrupt") begin

@@ -343,11 +343,15 @@ module tbl_tb_channel #(
       // Drop the first data flit after a standalone credit flit on demand
       if (tx_data[2:0] == 3'd2) credit_seen = ccfg[DIR].drop_after_credit > 0;
 
-      // Corrupt only the chosen flit types, and every one of them during a forced run
+      // Corrupt only the chosen flit types, every one of them during a forced run, and the next
+      // one of each type marked in corrupt_next_of
       if (!ccfg[DIR].corrupt_types[tx_data[2:0]]) corrupt_flit = 1'b0;
       else if (ccfg[DIR].corrupt_run > 0 && drop_left < 0) begin
         corrupt_flit = 1'b1;
         ccfg[DIR].corrupt_run--;
+      end else if (ccfg[DIR].corrupt_next_of[tx_data[2:0]] && drop_left < 0) begin
+        corrupt_flit = 1'b1;
+        ccfg[DIR].corrupt_next_of[tx_data[2:0]] = 1'b0;
       end
       // Drop the init flits with init-ack clear on demand
       if (ccfg[DIR].drop_init_open && tx_data[2:0] == 3'd4 && !tx_data[4] && drop_left < 0) begin

@@ -113,6 +113,7 @@ package tbl_tb_ref;
     int forge_sync;
     bit drop_init_open;
     int drop_after_credit;
+    bit [7:0] corrupt_next_of;
   } chan_cfg_t;
 
   typedef struct packed {
@@ -193,6 +194,7 @@ package tbl_tb_ref;
     c.corrupt_run = 0;
     c.wrap_drops = 0;
     c.corrupt_types = 8'hFF;
+    c.corrupt_next_of = 8'h00;
     c.drop_now = 1'b0;
     c.drop_all = 1'b0;
     c.measure = 1'b0;
