@@ -291,11 +291,16 @@ Test                           Case and the events counted
                                holds; syncs whose counts are above what the deltas reported
 ``sync_behind_credit_flit``    ``CREDIT_CFG`` 0x00010001, a sync every 4 flits and both HBMs held
                                for 300 cycles four times; syncs sent right after a credit flit
-``credit_flit_single_index``   ``CREDIT_CFG`` 0x00010001 and the same HBM holds; every credit flit
-                               checked against the freed counts, and those with one pair
-                               counted. A credit flit is sent only when more pairs are due
-                               than slot 0 carries, and it carries every pending pair, so no
-                               register setting makes a single pair legal. It is not required
+``credit_flit_single_index``   ``CREDIT_CFG`` 0x00010001, 64 B reads and writes with each port
+                               on its own class, and the same HBM holds, for 600 cycles and
+                               with the B and R channels of every port held as well. Held
+                               writes fill the reserved pools, so requests of all four classes
+                               take both pools and more than four pairs can fall due at once.
+                               Every credit flit is checked against the freed counts, and
+                               those with one pair counted. A credit flit is sent only when
+                               more pairs are due than slot 0 carries, and it carries every
+                               pending pair, so no register setting makes a single pair legal.
+                               It is not required
 ``sync_frees_in_draw_cycle``   a sync every 4 flits under random traffic and the same HBM holds;
                                syncs with a free in the cycle after their sample
 ``sync_reject_forged``         three forged sync values 1->0; ``CNT_SYNC`` of instance 0 reads 3,

@@ -569,12 +569,23 @@
   endtask
 
   // Syncs and credit flits close together, with the credit settings given
-  task automatic test_sync_credit(bit [31:0] credit_cfg, int interval, int per_port);
+  task automatic test_sync_credit(bit [31:0] credit_cfg, int interval, int per_port,
+                                  int hold = 300, bit hold_responses = 1'b0);
+    int rready_pct[NUM_MASTER], bready_pct[NUM_MASTER];
     link_case_start(per_port);
+
+    // Give each port its own class with 64 B reads and writes, so that held writes fill the
+    // reserved pools and read requests on all four classes take both pools
+    if (hold_responses)
+      for (int m = 0; m < NUM_MASTER; m++) begin
+        iso_requester(m, 50, 64, m % NUM_PORT);
+        mcfg[m].target = per_port;
+      end
     write_both(REG_CREDIT_CFG, credit_cfg);
     write_both(REG_SYNC_INTERVAL, 32'(interval));
-    $display("%s: CREDIT_CFG %h, SYNC_INTERVAL %0d, both HBMs held for 300 cycles four times",
-             test_name, credit_cfg, interval);
+    $display("%s: CREDIT_CFG %h, SYNC_INTERVAL %0d, both HBMs%s held for %0d cycles four times",
+             test_name, credit_cfg, interval, hold_responses ? " and every B and R channel" : "",
+             hold);
     fork
       run_phase(test_name, '1);
       begin
@@ -582,9 +593,21 @@
           wait_cycles(400);
           hcfg[0].ready_pct = 0;
           hcfg[1].ready_pct = 0;
-          wait_cycles(300);
+
+          // Hold the responses too, so that the B and R channels of all ports free together
+          for (int m = 0; m < NUM_MASTER && hold_responses; m++) begin
+            bready_pct[m] = mcfg[m].bready_pct;
+            rready_pct[m] = mcfg[m].rready_pct;
+            mcfg[m].bready_pct = 0;
+            mcfg[m].rready_pct = 0;
+          end
+          wait_cycles(hold);
           hcfg[0].ready_pct = 90;
           hcfg[1].ready_pct = 90;
+          for (int m = 0; m < NUM_MASTER && hold_responses; m++) begin
+            mcfg[m].bready_pct = bready_pct[m];
+            mcfg[m].rready_pct = rready_pct[m];
+          end
         end
       end
     join
