@@ -298,9 +298,9 @@ Test                           Case and the events counted
                                take both pools and more than four pairs can fall due at once.
                                Every credit flit is checked against the freed counts, and
                                those with one pair counted. A credit flit is sent only when
-                               more pairs are due than slot 0 carries, and it carries every
-                               pending pair, so no register setting makes a single pair legal.
-                               It is not required
+                               more than four pairs are due, and it carries every pending
+                               pair, so no register setting makes a single pair legal. It is
+                               not required
 ``sync_frees_in_draw_cycle``   a sync every 4 flits under random traffic and the same HBM holds;
                                syncs with a free in the cycle after their sample
 ``sync_reject_forged``         three forged sync values 1->0; ``CNT_SYNC`` of instance 0 reads 3,

@@ -130,7 +130,7 @@ link.
 | registers, area with macros (`make synth`) | | 473,747, 647,400 um2 |
 
 Every data, order and response check of the top-level tests passes, with and
-without loss and across resets, except the known failures below. Every sync
+without loss and across resets. Every sync
 flit is checked at the top level against the receiver's freed counts and the
 accept rule, and at the end of each lossy test the sender's credit view of
 every (VC, pool) equals the receiver's free slots exactly. The slot breakdown
@@ -165,12 +165,6 @@ messages wait behind the packer's latency, and under 0.6% wait for credits.
   at HBM with a low `CLASS_LIMIT` can stop the parser and every request VC
   (Q2), and one port of unmerged reads issues at most 0.5 bursts per cycle
   (Q1). None of them is reached by a test yet.
-- `uc2_lossy_l400` and `credit_flit_single_index` fail on their own checks that
-  their case was reached, and are listed in `dv/tests/known_failures.txt`
-  (every data, order and credit check passes). With the new seed function,
-  seed 2 at L = 400 corrupts no idle flit. With read requests taken into the
-  inbound read queues at once, holding both HBMs no longer makes more than
-  four credit pairs due together, so no credit flit is sent.
 - Switch build: lossy throughput is 71.47 / 71.38% against 85%
   (`sw_uc2_lossy_l200`), and the weighted shares over 100,000 cycles are
   14.70, 14.95, 29.69 and 40.65% against 1:1:2:4 (`sw_uc4_weights`). The
