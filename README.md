@@ -75,14 +75,14 @@ runs the SymbiYosys checks of `dv/formal/`; neither is part of CI yet (see
 Known issues). The house tools and their versions are described in
 `tools/README.rst`.
 
-On 8 cores, `.ci/run` on a clean clone took about 30 minutes: `make test`
-(95 tests) took 1,277 s of wall time and 6,820 s of CPU time with an empty
-compiler cache, against an aim of ten minutes, and `make mutants` took 389 s.
-The endpoint testbench's Verilator build alone took 1,083 s and 2,201 s of
-CPU (310 s generating the model, 774 s compiling it). The runner prints these figures at the end of `make test`. Held to 2 cores
-(`taskset -c 6,7`) on a shared, loaded machine, `.ci/run` took 91 minutes, of
-which `make test` took 5,000 s; that run was of the 78 tests listed before the
-latest link and isolation tests were added.
+On 8 cores, `.ci/run` on a clean clone took about 29 minutes: `make test`
+(96 tests) took 1,206 s of wall time and 7,364 s of CPU time with an empty
+compiler cache, against an aim of ten minutes, and `make mutants` took
+490 s. The endpoint testbench's Verilator build alone took 945 s and
+2,106 s of CPU (402 s generating the model, 543 s compiling it). The runner
+prints these figures at the end of `make test`. The last run held to 2 cores
+(`taskset -c 6,7`, on a shared and loaded machine, with the 78 tests of an
+earlier tree) took 91 minutes; the current tree has not been timed on 2 cores.
 
 ## Measured results
 
