@@ -6,7 +6,8 @@ include tools/tools.mk
 include tools/synth.mk
 
 BUILDS := tbl_endpoint tbl_switch_port
-RAM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+RAM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v \
+  dv/models/fakeregfile_128x64.v dv/models/fakeregfile_64x64.v dv/models/fakeregfile_32x46.v
 BUILD_DIR := build
 PYTHON ?= python3
 RUMUR ?= rumur

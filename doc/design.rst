@@ -35,6 +35,7 @@ Module                     Contents
 ``tbl_apb_regs``           register file, counters and interrupts
 ``tbl_sw_egress``          switch build: one per VC, rows to message beats
 ``tbl_ram_sp``             single-port RAM wrapper over the ASAP7 fakeram macros
+``tbl_ram_2p``             two-port RAM wrapper over the ASAP7 register file macros
 ``tbl_crc32_step``         CRC-32 of one beat, each bit a parity over a constant mask
 =========================  ==============================================================
 
@@ -679,3 +680,44 @@ replaced by an arriving burst or a refill, so the heads stay in flops. The next
 pointers and free lists of the read queues are written at one entry and read at
 another in the same cycle, and each port's array is 2,048 bits.
 
+Two-port RAM
+~~~~~~~~~~~~
+
+``tbl_ram_2p`` has one write port and one read port, both on ``clk``, so an
+entry can be written while another is read in the same cycle. An array of up
+to 4,096 bits is kept in flops. A larger array is tiled in depth and width over
+one of the ASAP7 1R1W register files, chosen by its depth:
+
+==============  ======================  ==============
+Depth           Macro                   Area (um2)
+==============  ======================  ==============
+up to 32        ``fakeregfile_32x46``   82.4
+33 to 64        ``fakeregfile_64x64``   229.3
+over 64         ``fakeregfile_128x64``  275.2
+==============  ======================  ==============
+
+==============  =========  ==========  ============================================
+Port            Direction  Width       Description
+==============  =========  ==========  ============================================
+``wr_en``       in         1           write ``wr_data`` to entry ``wr_addr``
+``wr_addr``     in         ``AW``      entry written
+``wr_data``     in         ``WIDTH``   data written
+``rd_en``       in         1           read entry ``rd_addr``
+``rd_addr``     in         ``AW``      entry read
+``rd_data``     out        ``WIDTH``   data of the read of the cycle before
+==============  =========  ==========  ============================================
+
+A read has a latency of one cycle. The data of a read with ``rd_en`` asserted
+is on ``rd_data`` in the next cycle, and only in that cycle, because the
+macros do not hold their output through a cycle without a read. The flop form
+happens to hold it, but you must not rely on that. A read of the entry written
+in the same cycle returns the new data. The macros leave that case undefined,
+so the wrapper registers a hit flag and a copy of the write data and selects
+them at its output. The simulation models in ``dv/models`` give X for both
+undefined cases, so a design that depends on either fails in simulation.
+
+The macros' write enables and read enables are active high. Their write masks
+are tied high, and pad columns past ``WIDTH`` are written as zero and never
+read. ``rd_data`` comes from the macro output register (218 ps after the clock
+in the macro's Liberty) through the row multiplexer and the bypass multiplexer,
+so it should be registered after little further logic.

@@ -218,6 +218,9 @@ Test                  What it checks
 ``rxbuf``             per-VC order, occupancy and overflow, the eight-rows-in-one-
                       beat pattern, streams released together, flush, in both
                       consumer configurations
+``ram_2p``            the two-port RAM wrapper against a reference array in flops
+                      and in each macro, tiled in depth and width, with reads of
+                      the entry written in the same cycle
 ``axi_out``           splitting, tags, read data order per ID, write responses out
                       of order, FIXED, flush, a port holding RREADY low
 ``axi_out_drain``     response rows drained at one row per cycle

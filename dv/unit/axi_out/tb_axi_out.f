@@ -15,6 +15,9 @@ rtl/bridge/tbl_axi_out_rsp.v
 rtl/bridge/tbl_axi_out.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
+dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
+dv/models/fakeregfile_32x46.v
 dv/checkers/tbl_axi_out_fifo_chk.sv
 dv/checkers/tbl_axi_out_chk.sv
 dv/unit/axi_out/tb_axi_out.sv

@@ -8,6 +8,9 @@ rtl/link/tbl_rxbuf_occ.v
 rtl/link/tbl_rxbuf.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
+dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
+dv/models/fakeregfile_32x46.v
 dv/checkers/tbl_rxbuf_chk.sv
 dv/unit/rxbuf/tb_rxbuf_env.sv
 dv/unit/rxbuf/tb_rxbuf.sv

@@ -2,6 +2,9 @@
 rtl/common/tbl_ram_sp.v
 dv/models/fakeram7_64x256.v
 dv/models/fakeram7_256x256.v
+dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
+dv/models/fakeregfile_32x46.v
 rtl/link/tbl_tx_srcq.v
 rtl/link/tbl_tx_rowram.v
 rtl/link/tbl_tx_arb_pick.v
