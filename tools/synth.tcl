@@ -30,6 +30,9 @@ foreach lib {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_256x256.lib
   fakeram7_64x256.lib
+  fakeregfile_128x64.lib
+  fakeregfile_64x64.lib
+  fakeregfile_32x46.lib
 } {
   read_liberty $lib_dir/$lib
 }
