@@ -1,35 +1,60 @@
 // Credit return
 
-module tbl_credit_ret #(
-    parameter integer NCONS = 2
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire lc_flush,
-    input wire [NCONS-1:0] cn_free_valid,
-    input wire [NCONS*3-1:0] cn_free_vc,
-    input wire [NCONS-1:0] cn_free_pool,
-    input wire [NCONS*5-1:0] cn_free_cnt,
-    input wire [7:0] cfg_credit_thresh,
-    input wire [7:0] cfg_credit_timer,
-    input wire [15:0] cfg_sync_interval,
-    input wire cm_draw_valid,
-    input wire [2:0] cm_draw_type,
-    output wire [25:0] cr_slot0_cu,
-    output wire cr_credit_due,
-    output wire [127:0] cr_credit_payload,
-    output wire cr_sync_due,
-    output wire [207:0] cr_sync_cnt
+module tbl_credit_ret (
+    clk,
+    rst_n,
+    lc_flush,
+    cn_free_valid,
+    cn_free_vc,
+    cn_free_pool,
+    cn_free_cnt,
+    cfg_credit_thresh,
+    cfg_credit_timer,
+    cfg_sync_interval,
+    cm_draw_valid,
+    cm_draw_type,
+    cr_slot0_cu,
+    cr_credit_due,
+    cr_credit_payload,
+    cr_sync_due,
+    cr_sync_cnt
 );
 
   `include "tbl_defs.vh"
 
-  localparam integer NIDX = TBL_NUM_POOL_CNT;
-  localparam integer CW = TBL_CNT_W;
-  localparam integer DW = TBL_DELTA_W;
-  localparam integer FREE_W = 8;
+  // Sizes, reduced only for the formal proofs
+  parameter integer NCONS = 2;
+  parameter integer NUM_VC = TBL_NUM_VC;
+  parameter integer CNT_W = TBL_CNT_W;
+  parameter integer DELTA_W = TBL_DELTA_W;
+
+  localparam integer NIDX = 2 * NUM_VC;
+  localparam integer CW = CNT_W;
+  localparam integer DW = DELTA_W;
+  localparam integer FREE_W = (CW < 8) ? CW : 8;
   localparam integer AGE_W = 8;
   localparam integer SLOT0_FIELDS = 2;
+  localparam integer VW = (NUM_VC > 1) ? $clog2(NUM_VC) : 1;
+  localparam integer IW = VW + 1;
+  localparam integer THRESH_W = (CW > 8) ? CW : 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire [NCONS-1:0] cn_free_valid;
+  input wire [NCONS*3-1:0] cn_free_vc;
+  input wire [NCONS-1:0] cn_free_pool;
+  input wire [NCONS*5-1:0] cn_free_cnt;
+  input wire [7:0] cfg_credit_thresh;
+  input wire [7:0] cfg_credit_timer;
+  input wire [15:0] cfg_sync_interval;
+  input wire cm_draw_valid;
+  input wire [2:0] cm_draw_type;
+  output wire [25:0] cr_slot0_cu;
+  output wire cr_credit_due;
+  output wire [NIDX*DW-1:0] cr_credit_payload;
+  output wire cr_sync_due;
+  output wire [NIDX*CW-1:0] cr_sync_cnt;
 
   integer i;
   integer j;
@@ -70,8 +95,8 @@ module tbl_credit_ret #(
     for (k = 0; k < NCONS; k = k + 1) begin
       if (cn_free_valid[k]) begin
         cr_free_sum[{
-          cn_free_vc[3*k+:3], cn_free_pool[k]
-        }] = cr_free_sum[{cn_free_vc[3*k+:3], cn_free_pool[k]}] +
+          cn_free_vc[3*k+:VW], cn_free_pool[k]
+        }] = cr_free_sum[{cn_free_vc[3*k+:VW], cn_free_pool[k]}] +
             {{(FREE_W - 5) {1'b0}}, cn_free_cnt[5*k+:5]};
       end
     end
@@ -92,9 +117,9 @@ module tbl_credit_ret #(
       for (k = 0; k < SLOT0_FIELDS; k = k + 1) begin
         if (cr_cu_q[k][TBL_CU_VALID]) begin
           cr_report[{
-            cr_cu_q[k][TBL_CU_VC_LSB+:TBL_VC_W], cr_cu_q[k][TBL_CU_POOL]
+            cr_cu_q[k][TBL_CU_VC_LSB+:VW], cr_cu_q[k][TBL_CU_POOL]
           }] = cr_cu_q[k][TBL_CU_CNT_LSB+:DW];
-          cr_reported[{cr_cu_q[k][TBL_CU_VC_LSB+:TBL_VC_W], cr_cu_q[k][TBL_CU_POOL]}] = 1'b1;
+          cr_reported[{cr_cu_q[k][TBL_CU_VC_LSB+:VW], cr_cu_q[k][TBL_CU_POOL]}] = 1'b1;
         end
       end
     end
@@ -144,7 +169,8 @@ module tbl_credit_ret #(
   always @(*) begin
     for (i = 0; i < NIDX; i = i + 1) begin
       cr_due[i] = !cr_reported[i] && (cr_pending_q[i] != {CW{1'b0}}) &&
-          ((cr_pending_q[i] >= {{(CW - 8) {1'b0}}, cfg_credit_thresh}) ||
+          (({{(THRESH_W - CW) {1'b0}}, cr_pending_q[i]} >=
+            {{(THRESH_W - 8) {1'b0}}, cfg_credit_thresh}) ||
            (cr_age_q[i] >= cfg_credit_timer));
     end
   end
@@ -214,22 +240,22 @@ module tbl_credit_ret #(
   end
 
   // Encode the picks and build slot-0 fields from the pending counts
-  reg [3:0] cr_pick[0:SLOT0_FIELDS-1];
+  reg [IW-1:0] cr_pick[0:SLOT0_FIELDS-1];
   reg [SLOT0_FIELDS-1:0] cr_pick_valid;
   reg [CW-1:0] cr_pick_pending;
   reg [TBL_CU_W-1:0] cr_cu_next[0:SLOT0_FIELDS-1];
   always @(*) begin
     for (k = 0; k < SLOT0_FIELDS; k = k + 1) begin
-      cr_pick[k] = 4'd0;
+      cr_pick[k] = {IW{1'b0}};
       cr_pick_valid[k] = 1'b0;
     end
     for (i = 0; i < NIDX; i = i + 1) begin
       if (cr_first_q[i] && !cr_reported[i]) begin
-        cr_pick[0] = cr_pick[0] | i[3:0];
+        cr_pick[0] = cr_pick[0] | i[IW-1:0];
         cr_pick_valid[0] = 1'b1;
       end
       if (cr_second_q[i] && !cr_reported[i]) begin
-        cr_pick[1] = cr_pick[1] | i[3:0];
+        cr_pick[1] = cr_pick[1] | i[IW-1:0];
         cr_pick_valid[1] = 1'b1;
       end
     end
@@ -238,7 +264,7 @@ module tbl_credit_ret #(
       cr_cu_next[k]   = {TBL_CU_W{1'b0}};
       if (cr_pick_valid[k] && cr_pick_pending != {CW{1'b0}}) begin
         cr_cu_next[k][TBL_CU_VALID] = 1'b1;
-        cr_cu_next[k][TBL_CU_VC_LSB+:TBL_VC_W] = cr_pick[k][3:1];
+        cr_cu_next[k][TBL_CU_VC_LSB+:VW] = cr_pick[k][IW-1:1];
         cr_cu_next[k][TBL_CU_POOL] = cr_pick[k][0];
         cr_cu_next[k][TBL_CU_CNT_LSB+:DW] =
             (cr_pick_pending[CW-1:DW] != {(CW - DW) {1'b0}}) ? {DW{1'b1}} : cr_pick_pending[DW-1:0];

@@ -1,33 +1,59 @@
 // Credit tracker
 
 module tbl_credit_trk (
-    input wire clk,
-    input wire rst_n,
-    input wire lc_flush,
-    input wire rc_valid,
-    input wire [15:0] rc_mask,
-    input wire [127:0] rc_cnt,
-    input wire rc_sync_valid,
-    input wire [207:0] rc_sync_cnt,
-    input wire rc_init_valid,
-    input wire [103:0] rc_init_res,
-    input wire [12:0] rc_init_shared,
-    input wire [1:0] pk_debit_valid,
-    input wire [5:0] pk_debit_vc,
-    input wire [1:0] pk_debit_pool,
-    input wire [9:0] pk_debit_cnt,
-    output wire [103:0] trk_res_avail,
-    output wire [103:0] trk_sh_used,
-    output wire [12:0] trk_sh_avail,
-    output wire ev_sync
+    clk,
+    rst_n,
+    lc_flush,
+    rc_valid,
+    rc_mask,
+    rc_cnt,
+    rc_sync_valid,
+    rc_sync_cnt,
+    rc_init_valid,
+    rc_init_res,
+    rc_init_shared,
+    pk_debit_valid,
+    pk_debit_vc,
+    pk_debit_pool,
+    pk_debit_cnt,
+    trk_res_avail,
+    trk_sh_used,
+    trk_sh_avail,
+    ev_sync
 );
 
   `include "tbl_defs.vh"
 
-  localparam integer NIDX = TBL_NUM_POOL_CNT;
-  localparam integer CW = TBL_CNT_W;
-  localparam integer DW = TBL_DELTA_W;
+  // Sizes, reduced only for the formal proofs
+  parameter integer NUM_VC = TBL_NUM_VC;
+  parameter integer CNT_W = TBL_CNT_W;
+  parameter integer DELTA_W = TBL_DELTA_W;
+
+  localparam integer NIDX = 2 * NUM_VC;
+  localparam integer CW = CNT_W;
+  localparam integer DW = DELTA_W;
   localparam integer SUM_W = CW + 3;
+  localparam integer VW = (NUM_VC > 1) ? $clog2(NUM_VC) : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire rc_valid;
+  input wire [NIDX-1:0] rc_mask;
+  input wire [NIDX*DW-1:0] rc_cnt;
+  input wire rc_sync_valid;
+  input wire [NIDX*CW-1:0] rc_sync_cnt;
+  input wire rc_init_valid;
+  input wire [NUM_VC*CW-1:0] rc_init_res;
+  input wire [CW-1:0] rc_init_shared;
+  input wire [1:0] pk_debit_valid;
+  input wire [5:0] pk_debit_vc;
+  input wire [1:0] pk_debit_pool;
+  input wire [9:0] pk_debit_cnt;
+  output wire [NUM_VC*CW-1:0] trk_res_avail;
+  output wire [NUM_VC*CW-1:0] trk_sh_used;
+  output wire [CW-1:0] trk_sh_avail;
+  output wire ev_sync;
 
   integer i;
   integer k;
@@ -35,25 +61,25 @@ module tbl_credit_trk (
   // Hold one flit's credit information
   reg tk_delta_valid_s1;
   reg tk_sync_valid_s1;
-  reg [15:0] tk_mask_s1;
-  reg [127:0] tk_cnt_s1;
-  reg [207:0] tk_sync_s1;
+  reg [NIDX-1:0] tk_mask_s1;
+  reg [NIDX*DW-1:0] tk_cnt_s1;
+  reg [NIDX*CW-1:0] tk_sync_s1;
 
   // Count returned and outstanding slots per index
   reg [CW-1:0] tk_returned_q[0:NIDX-1];
   reg [CW-1:0] tk_outstanding_q[0:NIDX-1];
 
   // Hold pool sizes from the peer's init flit
-  reg [CW-1:0] tk_res_size_q[0:TBL_NUM_VC-1];
+  reg [CW-1:0] tk_res_size_q[0:NUM_VC-1];
   reg [CW-1:0] tk_sh_size_q;
 
   // Keep shared pool use as a running count
   reg [SUM_W-1:0] tk_sh_total_q;
-  reg [CW-1:0] tk_sh_ret_s2[0:TBL_NUM_VC-1];
+  reg [CW-1:0] tk_sh_ret_s2[0:NUM_VC-1];
   reg [SUM_W-1:0] tk_sh_ret_sum_s3;
 
   // Hold outputs
-  reg [CW-1:0] tk_res_avail_q[0:TBL_NUM_VC-1];
+  reg [CW-1:0] tk_res_avail_q[0:NUM_VC-1];
   reg [CW-1:0] tk_sh_avail_q;
   reg tk_ev_sync_q;
 
@@ -68,8 +94,8 @@ module tbl_credit_trk (
     for (k = 0; k < 2; k = k + 1) begin
       if (pk_debit_valid[k]) begin
         tk_debit[{
-          pk_debit_vc[3*k+:3], pk_debit_pool[k]
-        }] = tk_debit[{pk_debit_vc[3*k+:3], pk_debit_pool[k]}] + {1'b0, pk_debit_cnt[5*k+:5]};
+          pk_debit_vc[3*k+:VW], pk_debit_pool[k]
+        }] = tk_debit[{pk_debit_vc[3*k+:VW], pk_debit_pool[k]}] + {1'b0, pk_debit_cnt[5*k+:5]};
         if (pk_debit_pool[k]) begin
           tk_sh_debit = tk_sh_debit + {{(SUM_W - 5) {1'b0}}, pk_debit_cnt[5*k+:5]};
         end
@@ -111,7 +137,7 @@ module tbl_credit_trk (
     if (!rst_n) begin
       tk_delta_valid_s1 <= 1'b0;
       tk_sync_valid_s1 <= 1'b0;
-      tk_mask_s1 <= 16'd0;
+      tk_mask_s1 <= {NIDX{1'b0}};
     end else begin
       tk_delta_valid_s1 <= rc_valid && !lc_flush;
       tk_sync_valid_s1 <= rc_sync_valid && !lc_flush;
@@ -147,17 +173,17 @@ module tbl_credit_trk (
   // Latch sizes from the peer's init flit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_size_q[i] <= {CW{1'b0}};
       end
       tk_sh_size_q <= {CW{1'b0}};
     end else if (lc_flush) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_size_q[i] <= {CW{1'b0}};
       end
       tk_sh_size_q <= {CW{1'b0}};
     end else if (rc_init_valid) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_size_q[i] <= rc_init_res[CW*i+:CW];
       end
       tk_sh_size_q <= rc_init_shared;
@@ -169,7 +195,7 @@ module tbl_credit_trk (
   reg [SUM_W-1:0] tk_sh_ret_sum;
   always @(*) begin
     tk_sh_ret_sum = {SUM_W{1'b0}};
-    for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+    for (i = 0; i < NUM_VC; i = i + 1) begin
       tk_sh_ret_sum = tk_sh_ret_sum + {{(SUM_W - CW) {1'b0}}, tk_sh_ret_s2[i]};
     end
   end
@@ -178,19 +204,19 @@ module tbl_credit_trk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_sh_ret_s2[i] <= {CW{1'b0}};
       end
       tk_sh_ret_sum_s3 <= {SUM_W{1'b0}};
       tk_sh_total_q <= {SUM_W{1'b0}};
     end else if (lc_flush) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_sh_ret_s2[i] <= {CW{1'b0}};
       end
       tk_sh_ret_sum_s3 <= {SUM_W{1'b0}};
       tk_sh_total_q <= {SUM_W{1'b0}};
     end else begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_sh_ret_s2[i] <= tk_return[2*i+1];
       end
       tk_sh_ret_sum_s3 <= tk_sh_ret_sum;
@@ -203,15 +229,15 @@ module tbl_credit_trk (
   // sync compare off this path and errs on the safe side like the shared count.
   // The room left is worked out from registers while the debits are decoded, so each
   // late debit count passes one subtraction only.
-  reg [CW-1:0] tk_res_room[0:TBL_NUM_VC-1];
-  reg [CW-1:0] tk_res_take[0:TBL_NUM_VC-1][0:1];
-  reg [CW-1:0] tk_res_avail_n[0:TBL_NUM_VC-1];
+  reg [CW-1:0] tk_res_room[0:NUM_VC-1];
+  reg [CW-1:0] tk_res_take[0:NUM_VC-1][0:1];
+  reg [CW-1:0] tk_res_avail_n[0:NUM_VC-1];
   always @(*) begin
-    for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+    for (i = 0; i < NUM_VC; i = i + 1) begin
       tk_res_room[i] = tk_res_size_q[i] - tk_outstanding_q[2*i];
       for (k = 0; k < 2; k = k + 1) begin
         tk_res_take[i][k] = (pk_debit_valid[k] && !pk_debit_pool[k] &&
-            (pk_debit_vc[3*k+:3] == i[2:0])) ? {{(CW - 5) {1'b0}}, pk_debit_cnt[5*k+:5]} :
+            (pk_debit_vc[3*k+:VW] == i[VW-1:0])) ? {{(CW - 5) {1'b0}}, pk_debit_cnt[5*k+:5]} :
             {CW{1'b0}};
       end
       tk_res_avail_n[i] = tk_res_room[i] - tk_res_take[i][0] - tk_res_take[i][1];
@@ -225,19 +251,19 @@ module tbl_credit_trk (
   // Register outputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_avail_q[i] <= {CW{1'b0}};
       end
       tk_sh_avail_q <= {CW{1'b0}};
       tk_ev_sync_q  <= 1'b0;
     end else if (lc_flush) begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_avail_q[i] <= {CW{1'b0}};
       end
       tk_sh_avail_q <= {CW{1'b0}};
       tk_ev_sync_q  <= 1'b0;
     end else begin
-      for (i = 0; i < TBL_NUM_VC; i = i + 1) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
         tk_res_avail_q[i] <= tk_res_avail_n[i];
       end
       tk_sh_avail_q <= tk_sh_avail_n;
@@ -247,7 +273,7 @@ module tbl_credit_trk (
 
   genvar gv;
   generate
-    for (gv = 0; gv < TBL_NUM_VC; gv = gv + 1) begin : g_out
+    for (gv = 0; gv < NUM_VC; gv = gv + 1) begin : g_out
       assign trk_res_avail[CW*gv+:CW] = tk_res_avail_q[gv];
       assign trk_sh_used[CW*gv+:CW]   = tk_outstanding_q[2*gv+1];
     end

@@ -1,22 +1,20 @@
 // Receive buffer pool occupancy
 
-module tbl_rxbuf_occ #(
-    parameter integer NCONS = 2
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire lc_flush,
-    input wire up_valid,
-    input wire [7:0] up_slot_valid,
-    input wire [23:0] up_slot_vc,
-    input wire [7:0] up_slot_pool,
-    input wire [NCONS-1:0] cn_free_valid,
-    input wire [NCONS*3-1:0] cn_free_vc,
-    input wire [NCONS-1:0] cn_free_pool,
-    input wire [NCONS*5-1:0] cn_free_cnt,
-    output wire [16*13-1:0] oc_occ,
-    output wire [13:0] oc_shared,
-    output wire ev_overflow
+module tbl_rxbuf_occ (
+    clk,
+    rst_n,
+    lc_flush,
+    up_valid,
+    up_slot_valid,
+    up_slot_vc,
+    up_slot_pool,
+    cn_free_valid,
+    cn_free_vc,
+    cn_free_pool,
+    cn_free_cnt,
+    oc_occ,
+    oc_shared,
+    ev_overflow
 );
 
   // Keep the shared definitions whole, most of them unused here
@@ -24,11 +22,36 @@ module tbl_rxbuf_occ #(
   `include "tbl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Sizes, reduced only for the formal proofs
+  parameter integer NCONS = 2;
+  parameter integer NUM_VC = TBL_NUM_VC;
+  parameter integer CNT_W = TBL_CNT_W;
+  parameter integer RES_SLOTS = TBL_RES_SLOTS;
+  parameter integer SHARED_SLOTS = TBL_SHARED_SLOTS;
+
   localparam integer NS = TBL_BEAT_SLOTS;
-  localparam integer NI = TBL_NUM_POOL_CNT;
-  localparam integer CW = TBL_CNT_W;
-  localparam [CW-1:0] RES_SIZE = TBL_RES_SLOTS[CW-1:0];
-  localparam [CW:0] SHARED_SIZE = TBL_SHARED_SLOTS[CW:0];
+  localparam integer NI = 2 * NUM_VC;
+  localparam integer CW = CNT_W;
+  localparam integer VW = (NUM_VC > 1) ? $clog2(NUM_VC) : 1;
+  localparam integer IW = VW + 1;
+  localparam integer OUT_W = (CW < 8) ? CW : 8;
+  localparam [CW-1:0] RES_SIZE = RES_SLOTS[CW-1:0];
+  localparam [CW:0] SHARED_SIZE = SHARED_SLOTS[CW:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_flush;
+  input wire up_valid;
+  input wire [7:0] up_slot_valid;
+  input wire [23:0] up_slot_vc;
+  input wire [7:0] up_slot_pool;
+  input wire [NCONS-1:0] cn_free_valid;
+  input wire [NCONS*3-1:0] cn_free_vc;
+  input wire [NCONS-1:0] cn_free_pool;
+  input wire [NCONS*5-1:0] cn_free_cnt;
+  output wire [NI*CW-1:0] oc_occ;
+  output wire [CW:0] oc_shared;
+  output wire ev_overflow;
 
   integer i;
   integer k;
@@ -73,11 +96,11 @@ module tbl_rxbuf_occ #(
   localparam integer OUT_NODES = 2 * NCONS - 1;
 
   reg [3:0] oc_in_tree[0:NI][0:IN_NODES-1];
-  reg [7:0] oc_out_tree[0:NI][0:OUT_NODES-1];
+  reg [OUT_W-1:0] oc_out_tree[0:NI][0:OUT_NODES-1];
   reg [3:0] oc_in[0:NI-1];
-  reg [7:0] oc_out[0:NI-1];
+  reg [OUT_W-1:0] oc_out[0:NI-1];
   reg [3:0] oc_in_sh;
-  reg [7:0] oc_out_sh;
+  reg [OUT_W-1:0] oc_out_sh;
   integer n;
 
   always @* begin
@@ -89,7 +112,7 @@ module tbl_rxbuf_occ #(
           oc_in_tree[i][NS-1+k] = {
             3'd0,
             oc_up_valid_q && oc_slot_valid_q[k] &&
-                                   ({oc_slot_vc_q[3*k+:3], oc_slot_pool_q[k]} == i[3:0])
+                                   ({oc_slot_vc_q[3*k+:VW], oc_slot_pool_q[k]} == i[IW-1:0])
           };
       end
       for (n = NS - 2; n >= 0; n = n - 1)
@@ -98,11 +121,13 @@ module tbl_rxbuf_occ #(
       for (g = 0; g < NCONS; g = g + 1) begin
         if (i == NI)
           oc_out_tree[i][NCONS-1+g] = (oc_free_valid_q[g] && oc_free_pool_q[g]) ?
-                                                 {3'd0, oc_free_cnt_q[5*g+:5]} : 8'd0;
+                                                 {{(OUT_W - 5) {1'b0}}, oc_free_cnt_q[5*g+:5]} :
+                                                 {OUT_W{1'b0}};
         else
           oc_out_tree[i][NCONS-1+g] = (oc_free_valid_q[g] &&
-                                       ({oc_free_vc_q[3*g+:3], oc_free_pool_q[g]} == i[3:0])) ?
-                                      {3'd0, oc_free_cnt_q[5*g+:5]} : 8'd0;
+                                       ({oc_free_vc_q[3*g+:VW], oc_free_pool_q[g]} == i[IW-1:0])) ?
+                                      {{(OUT_W - 5) {1'b0}}, oc_free_cnt_q[5*g+:5]} :
+                                      {OUT_W{1'b0}};
       end
       for (n = NCONS - 2; n >= 0; n = n - 1)
       oc_out_tree[i][n] = oc_out_tree[i][2*n+1] + oc_out_tree[i][2*n+2];
@@ -117,25 +142,25 @@ module tbl_rxbuf_occ #(
 
   // Register the counts
   reg [3:0] oc_in_q[0:NI-1];
-  reg [7:0] oc_out_q[0:NI-1];
+  reg [OUT_W-1:0] oc_out_q[0:NI-1];
   reg [3:0] oc_in_sh_q;
-  reg [7:0] oc_out_sh_q;
+  reg [OUT_W-1:0] oc_out_sh_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NI; i = i + 1) begin
         oc_in_q[i]  <= 4'd0;
-        oc_out_q[i] <= 8'd0;
+        oc_out_q[i] <= {OUT_W{1'b0}};
       end
       oc_in_sh_q  <= 4'd0;
-      oc_out_sh_q <= 8'd0;
+      oc_out_sh_q <= {OUT_W{1'b0}};
     end else if (lc_flush) begin
       for (i = 0; i < NI; i = i + 1) begin
         oc_in_q[i]  <= 4'd0;
-        oc_out_q[i] <= 8'd0;
+        oc_out_q[i] <= {OUT_W{1'b0}};
       end
       oc_in_sh_q  <= 4'd0;
-      oc_out_sh_q <= 8'd0;
+      oc_out_sh_q <= {OUT_W{1'b0}};
     end else begin
       for (i = 0; i < NI; i = i + 1) begin
         oc_in_q[i]  <= oc_in[i];
@@ -157,10 +182,10 @@ module tbl_rxbuf_occ #(
   always @* begin
     oc_over_n = 1'b0;
     for (i = 0; i < NI; i = i + 1) begin
-      oc_occ_n[i] = oc_occ_q[i] + {9'd0, oc_in_q[i]} - {5'd0, oc_out_q[i]};
+      oc_occ_n[i] = oc_occ_q[i] + {{(CW - 4) {1'b0}}, oc_in_q[i]} - {{(CW - OUT_W) {1'b0}}, oc_out_q[i]};
       if ((i % 2) == TBL_POOL_RES && oc_in_q[i] != 4'd0 && oc_occ_n[i] > RES_SIZE) oc_over_n = 1'b1;
     end
-    oc_sh_n = oc_sh_q + {10'd0, oc_in_sh_q} - {6'd0, oc_out_sh_q};
+    oc_sh_n = oc_sh_q + {{(CW - 3) {1'b0}}, oc_in_sh_q} - {{(CW + 1 - OUT_W) {1'b0}}, oc_out_sh_q};
     if (oc_in_sh_q != 4'd0 && oc_sh_n > SHARED_SIZE) oc_over_n = 1'b1;
   end
 
