@@ -128,6 +128,7 @@ module tbl_rx_unpack (
   reg [PRE_W-1:0] up_pre_count;
   reg [3:0] up_after;
   reg up_last_ok;
+  reg up_tail_ok;
 
   always @* begin
     up_bad = 1'b0;
@@ -173,12 +174,15 @@ module tbl_rx_unpack (
       end
     end
 
-    // Carry the message of the last header out of the beat
+    // Carry the message of the last header out of the beat. The counts are
+    // registered without the check that its slots fit, which is applied in
+    // the second stage to keep the slot checks off the count arithmetic.
     up_seen = |up_is_hdr;
     up_vc = up_vc_l[TBL_VC_W*(NS-1)+:TBL_VC_W];
     up_pool = up_pool_l[NS-1];
     up_left_count = {LEFT_W{1'b0}};
     up_strb_count = {STRB_W{1'b0}};
+    up_tail_ok = 1'b0;
     for (h = 0; h < NS; h = h + 1) begin
       up_after   = 4'd0;
       up_last_ok = !up_hdr_bad[h];
@@ -187,7 +191,8 @@ module tbl_rx_unpack (
         if (up_is_data[j] && !up_fits[h][j]) up_last_ok = 1'b0;
       end
       if (up_last_upto[NS-1][h]) begin
-        if (up_last_ok && ({1'b0, up_after} < up_hdr_total[LEFT_W*h+:LEFT_W])) begin
+        up_tail_ok = up_last_ok;
+        if ({1'b0, up_after} < up_hdr_total[LEFT_W*h+:LEFT_W]) begin
           up_left_count = up_hdr_total[LEFT_W*h+:LEFT_W] - {1'b0, up_after};
           if (up_after < {2'd0, up_hdr_strobes[STRB_W*h+:STRB_W]})
             up_strb_count = up_hdr_strobes[STRB_W*h+:STRB_W] - up_after[STRB_W-1:0];
@@ -202,6 +207,7 @@ module tbl_rx_unpack (
   reg up_seen_s1;
   reg [LEFT_W-1:0] up_left_s1;
   reg [STRB_W-1:0] up_strb_s1;
+  reg up_tail_ok_s1;
   reg [TBL_VC_W-1:0] up_vc_s1;
   reg up_pool_s1;
   reg up_bad_s1;
@@ -229,6 +235,7 @@ module tbl_rx_unpack (
       up_seen_s1 <= up_seen;
       up_left_s1 <= up_left_count;
       up_strb_s1 <= up_strb_count;
+      up_tail_ok_s1 <= up_tail_ok;
       up_vc_s1 <= up_vc;
       up_pool_s1 <= up_pool;
       up_bad_s1 <= up_bad;
@@ -309,9 +316,9 @@ module tbl_rx_unpack (
       up_carry_strb_q <= {STRB_W{1'b0}};
     end else if (up_valid_s1) begin
       if (up_seen_s1) begin
-        up_carry_q <= (up_left_s1 != {LEFT_W{1'b0}});
-        up_carry_left_q <= up_left_s1;
-        up_carry_strb_q <= up_strb_s1;
+        up_carry_q <= up_tail_ok_s1 && (up_left_s1 != {LEFT_W{1'b0}});
+        up_carry_left_q <= up_tail_ok_s1 ? up_left_s1 : {LEFT_W{1'b0}};
+        up_carry_strb_q <= up_tail_ok_s1 ? up_strb_s1 : {STRB_W{1'b0}};
         up_carry_vc_q <= up_vc_s1;
         up_carry_pool_q <= up_pool_s1;
       end else begin
