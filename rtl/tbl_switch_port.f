@@ -8,6 +8,7 @@ rtl/link/tbl_rxbuf_free.v
 rtl/link/tbl_rxbuf_gather.v
 rtl/link/tbl_rxbuf_occ.v
 rtl/link/tbl_rxbuf_wq.v
+rtl/link/tbl_rxbuf_bank.v
 rtl/link/tbl_rxbuf_rsp.v
 rtl/link/tbl_rxbuf.v
 rtl/link/tbl_credit_ret.v

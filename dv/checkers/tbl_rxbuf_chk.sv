@@ -23,8 +23,8 @@ module tbl_rxbuf_chk #(
     input logic [9:0] wr_id,
     input logic [3:0] wr_bank_oh,
     input logic [3:0] rd_en,
-    input logic [7:0] rd_row[4],
-    input logic [2:0] rd_vc[4],
+    input logic [31:0] rd_row,
+    input logic [11:0] rd_vc,
     input logic [7:0] ram_nz,
     input logic [9:0] head[8],
     input logic [9:0] head_next[8],
@@ -48,7 +48,7 @@ module tbl_rxbuf_chk #(
       for (int r = 0; r < ROWS; r++) owner[r] <= 4'd0;
     end else begin
       for (int b = 0; b < 4; b++) begin
-        if (rd_en[b]) owner[{b[1:0], rd_row[b]}] <= 4'd0;
+        if (rd_en[b]) owner[{b[1:0], rd_row[8*b+:8]}] <= 4'd0;
       end
       if (wr_en) owner[wr_id] <= {1'b1, wr_vc};
     end
@@ -107,7 +107,7 @@ module tbl_rxbuf_chk #(
         free_count[9*b+:9] + bank_held[b] == 9'd256);
     a_read_owned_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_en[b] && !lc_flush |-> owner[{b[1:0], rd_row[b]}] == {1'b1, rd_vc[b]});
+        rd_en[b] && !lc_flush |-> owner[{b[1:0], rd_row[8*b+:8]}] == {1'b1, rd_vc[3*b+:3]});
     a_one_op_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) !(rd_en[b] && wr_bank_oh[b]));
   end
@@ -217,7 +217,7 @@ bind tbl_rxbuf tbl_rxbuf_chk #(
     .rb_rsp_count(rb_rsp_count),
     .wq_drop     (rb_wq_drop),
     .wq_count    (rb_wq_count),
-    .unwritten   (rb_unwritten_q),
+    .unwritten   (rb_unwritten),
     .tail_cnt    (rb_tail_cnt),
     .wr_en       (rb_wr_en),
     .wr_vc       (rb_wq_vc),

@@ -40,30 +40,12 @@ module tbl_rxbuf #(
   localparam integer AW = TBL_RB_ROW_W;
   localparam integer BANK_AW = AW - 2;
   localparam integer CNT_W = AW + 1;
-  localparam integer GW = (NCONS > 1) ? $clog2(NCONS) : 1;
   localparam integer VPG = NV / NCONS;
   localparam integer VC_LOCAL_I = VPG - 1;
   localparam [2:0] VC_LOCAL = VC_LOCAL_I[2:0];
 
   integer v;
   integer g;
-  integer b;
-  integer i;
-
-  // Give the first bank of the late range, or else of the whole mask
-  function automatic [1:0] rb_first_bank(input [3:0] mask, input [3:0] late);
-    integer n;
-    begin
-      rb_first_bank = 2'd0;
-      for (n = 3; n >= 0; n = n - 1) begin
-        if (late != 4'd0) begin
-          if (late[n]) rb_first_bank = n[1:0];
-        end else if (mask[n]) begin
-          rb_first_bank = n[1:0];
-        end
-      end
-    end
-  endfunction
 
   // Message framing travels inside the slots and is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,7 +87,7 @@ module tbl_rxbuf #(
   wire [3:0] rb_wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire rb_wr_en;
-  reg rb_must_write;
+  wire rb_must_write;
 
   tbl_rxbuf_wq u_wq (
       .clk          (clk),
@@ -135,16 +117,6 @@ module tbl_rxbuf #(
   reg [NV-1:0] rb_ram_three_q;
   reg [NV-1:0] rb_avail_q;
 
-  // Connect the free lists
-  wire [NB-1:0] rb_has_free;
-  wire [NB*BANK_AW-1:0] rb_alloc_row;
-  wire [NB-1:0] rb_rd_en;
-  reg [BANK_AW-1:0] rb_rd_row[0:NB-1];
-  reg [NB-1:0] rb_wr_bank_oh;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NB*9-1:0] rb_free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Group g reads only its own VCs (g * VPG onwards), so the VC number is
   // rebuilt from the group and the low bits of the request. In the switch
   // build this makes every per-group lookup a constant.
@@ -168,7 +140,9 @@ module tbl_rxbuf #(
   reg [NCONS-1:0] rb_want_ram;
   reg [NCONS-1:0] rb_want_tail;
   reg [1:0] rb_req_bank[0:NCONS-1];
-  reg [BANK_AW-1:0] rb_req_row[0:NCONS-1];
+  reg [NCONS*3-1:0] rb_req_vc_flat;
+  reg [NCONS*2-1:0] rb_req_bank_flat;
+  reg [NCONS*BANK_AW-1:0] rb_req_row_flat;
   reg [NB-1:0] rb_bank_wanted;
 
   // Decode each VC's head bank ahead from registers
@@ -186,7 +160,9 @@ module tbl_rxbuf #(
     for (g = 0; g < NCONS; g = g + 1) begin
       rb_req_vc[g] = rb_group_base[3*g+:3] | (rb_req_vc_in[3*g+:3] & VC_LOCAL);
       rb_req_bank[g] = rb_head_q[rb_req_vc[g]][AW-1:BANK_AW];
-      rb_req_row[g] = rb_head_q[rb_req_vc[g]][BANK_AW-1:0];
+      rb_req_vc_flat[3*g+:3] = rb_req_vc[g];
+      rb_req_bank_flat[2*g+:2] = rb_req_bank[g];
+      rb_req_row_flat[BANK_AW*g+:BANK_AW] = rb_head_q[rb_req_vc[g]][BANK_AW-1:0];
       rb_want_ram[g] = cn_req_valid[g] && rb_ram_nz_q[rb_req_vc[g]];
       rb_want_tail[g] = cn_req_valid[g] && !rb_ram_nz_q[rb_req_vc[g]] &&
           (rb_wq_rows_q[rb_req_vc[g]] == 4'd0) &&
@@ -195,189 +171,53 @@ module tbl_rxbuf #(
     end
   end
 
-  // Decide whether the queued row must be written this cycle. With Q rows
-  // queued and S slots in the tail rows, one beat adds at most one row to
-  // Q + S / 8. Writing whenever 8Q + S >= 64 therefore keeps Q at 8 or
-  // less. Below that the row waits for a bank that no consumer reads.
-  // 8Q + S counts the slots not yet written to a bank, since a completed row
-  // moves its 8 slots from S to 8Q, so it is kept in one register.
-  reg [6:0] rb_unwritten_q;
-  reg [3:0] rb_beat_slots;
-  reg [1:0] rb_force_bank;
-  reg rb_force_found;
-
-  // Mark the banks from the one after the bank written last onwards, so a first free bank
-  // in that order is a priority pick over two ranges rather than a rotation
-  reg [NB-1:0] rb_wr_from_q;
-  wire [NB-1:0] rb_free_late = rb_has_free & rb_wr_from_q;
-
-  always @* begin
-    rb_beat_slots = 4'd0;
-    for (i = 0; i < TBL_BEAT_SLOTS; i = i + 1)
-    rb_beat_slots = rb_beat_slots + {3'd0, up_valid && up_slot_valid[i]};
-    rb_force_bank  = rb_first_bank(rb_has_free, rb_free_late);
-    rb_force_found = |rb_has_free;
-    rb_must_write  = rb_wq_valid && rb_force_found && (rb_unwritten_q >= 7'd64);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rb_unwritten_q <= 7'd0;
-    else if (lc_flush) rb_unwritten_q <= 7'd0;
-    else rb_unwritten_q <= rb_unwritten_q + {3'd0, rb_beat_slots} - {3'd0, rb_wr_en, 3'd0};
-  end
-
-  // Grant each bank to one reader, round robin. A forced row write takes
-  // its bank first and that bank's reader waits a cycle.
-  reg [GW-1:0] rb_rr_q[0:NB-1];
-  reg [NCONS-1:0] rb_grant;
-  reg [NB-1:0] rb_rd_en_r;
-  reg [GW-1:0] rb_rd_grp[0:NB-1];
-  // The VC read in each bank is read by the bound checker only
+  // Grant the banks and write the queued rows. The VCs read, the free
+  // counts and the steal flag are read by the bound checker and the unit
+  // testbench only.
+  wire [NCONS-1:0] rb_grant;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [2:0] rb_rd_vc[0:NB-1];
+  wire [NB-1:0] rb_rd_en;
+  wire [NB*BANK_AW-1:0] rb_rd_row;
+  wire [NB*3-1:0] rb_rd_vc;
+  wire [NB*9-1:0] rb_free_count;
+  wire [NB-1:0] rb_wr_bank_oh;
+  wire rb_wr_steal;
+  wire [6:0] rb_unwritten;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [GW-1:0] rb_pick;
-  integer rb_idx;
-
-  always @* begin
-    rb_grant = {NCONS{1'b0}};
-    for (b = 0; b < NB; b = b + 1) begin
-      rb_rd_en_r[b] = 1'b0;
-      rb_rd_grp[b]  = {GW{1'b0}};
-      for (i = 1; i <= NCONS; i = i + 1) begin
-        rb_idx = {{(32 - GW) {1'b0}}, rb_rr_q[b]} + i;
-        if (rb_idx >= NCONS) rb_idx = rb_idx - NCONS;
-        rb_pick = rb_idx[GW-1:0];
-        if (!rb_rd_en_r[b] && !(rb_must_write && rb_force_bank == b[1:0]) &&
-            rb_want_ram[rb_pick] && (rb_req_bank[rb_pick] == b[1:0])) begin
-          rb_rd_en_r[b] = 1'b1;
-          rb_rd_grp[b]  = rb_pick;
-        end
-      end
-      rb_rd_vc[b]  = rb_req_vc[rb_rd_grp[b]];
-      rb_rd_row[b] = rb_req_row[rb_rd_grp[b]];
-      if (rb_rd_en_r[b]) rb_grant[rb_rd_grp[b]] = 1'b1;
-    end
-  end
-
-  assign rb_rd_en = rb_rd_en_r;
-  assign cn_req_ready = rb_grant | rb_want_tail;
-
-  // Write the queued row to the forced bank, or else to the first idle bank
-  // with a free row after the last bank written. A bank is read exactly when
-  // it is wanted and not forced, so the pick does not wait for the grants.
-  // The pick and its row are worked out from registers for each set of
-  // wanted banks, and the wanted banks only select one of them.
-  reg [1:0] rb_wr_bank;
-  reg rb_wr_found;
-  reg [1:0] rb_pick_bank[0:(1<<NB)-1];
-  reg [(1<<NB)-1:0] rb_pick_found;
-  reg [NB-1:0] rb_pick_wanted;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rb_wr_steal = rb_must_write && rb_bank_wanted[rb_force_bank];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @* begin
-    for (i = 0; i < (1 << NB); i = i + 1) begin
-      rb_pick_wanted = i[NB-1:0];
-      rb_pick_bank[i] =
-          rb_first_bank(rb_has_free & ~rb_pick_wanted, rb_free_late & ~rb_pick_wanted);
-      rb_pick_found[i] = |(rb_has_free & ~rb_pick_wanted);
-    end
-    rb_wr_bank = rb_must_write ? rb_force_bank : rb_pick_bank[rb_bank_wanted];
-    rb_wr_found = rb_must_write || rb_pick_found[rb_bank_wanted];
-    rb_wr_bank_oh = {NB{1'b0}};
-    if (rb_wq_valid && rb_wr_found) rb_wr_bank_oh[rb_wr_bank] = 1'b1;
-  end
-
-  assign rb_wr_en = rb_wq_valid && rb_wr_found;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_wr_from_q <= {NB{1'b1}};
-      for (b = 0; b < NB; b = b + 1) rb_rr_q[b] <= {GW{1'b0}};
-    end else begin
-      if (rb_wr_en) begin
-        for (b = 0; b < NB; b = b + 1)
-        rb_wr_from_q[b] <= (rb_wr_bank == 2'd3) || (b[1:0] > rb_wr_bank);
-      end
-      for (b = 0; b < NB; b = b + 1) begin
-        if (rb_rd_en_r[b]) rb_rr_q[b] <= rb_rd_grp[b];
-      end
-    end
-  end
-
-  // Free list and RAM of each bank
+  wire [AW-1:0] rb_wr_id;
   wire [NB*RW-1:0] rb_bank_rdata;
 
-  // Register the bank accesses. Each bank then runs its read or write a cycle after the
-  // grant, from flops, and the read row goes to the consumers straight from the bank.
-  // Reads and writes of a bank keep their order, so a row freed by a read and written
-  // again in the next cycle is still read first.
-  reg [NB-1:0] rb_ram_ce_s1;
-  reg [NB-1:0] rb_ram_we_s1;
-  reg [BANK_AW-1:0] rb_ram_addr_s1[0:NB-1];
-  reg [RW-1:0] rb_ram_wdata_s1;
+  tbl_rxbuf_bank #(
+      .NCONS(NCONS)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lc_flush      (lc_flush),
+      .up_valid      (up_valid),
+      .up_slot_valid (up_slot_valid),
+      .bk_wq_valid   (rb_wq_valid),
+      .bk_wq_row     (rb_wq_row),
+      .bk_want_ram   (rb_want_ram),
+      .bk_req_vc     (rb_req_vc_flat),
+      .bk_req_bank   (rb_req_bank_flat),
+      .bk_req_row    (rb_req_row_flat),
+      .bk_bank_wanted(rb_bank_wanted),
+      .bk_must_write (rb_must_write),
+      .bk_grant      (rb_grant),
+      .bk_rd_en      (rb_rd_en),
+      .bk_rd_row     (rb_rd_row),
+      .bk_rd_vc      (rb_rd_vc),
+      .bk_wr_en      (rb_wr_en),
+      .bk_wr_bank_oh (rb_wr_bank_oh),
+      .bk_wr_id      (rb_wr_id),
+      .bk_wr_steal   (rb_wr_steal),
+      .bk_unwritten  (rb_unwritten),
+      .bk_bank_rdata (rb_bank_rdata),
+      .bk_free_count (rb_free_count)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_ram_ce_s1 <= {NB{1'b0}};
-      rb_ram_we_s1 <= {NB{1'b0}};
-    end else begin
-      rb_ram_ce_s1 <= rb_rd_en | rb_wr_bank_oh;
-      rb_ram_we_s1 <= rb_wr_bank_oh;
-    end
-  end
+  assign cn_req_ready = rb_grant | rb_want_tail;
 
-  always @(posedge clk) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      if (rb_rd_en[b] || rb_wr_bank_oh[b])
-        rb_ram_addr_s1[b] <= rb_wr_bank_oh[b] ? rb_alloc_row[BANK_AW*b+:BANK_AW] : rb_rd_row[b];
-    end
-    // Load the queue head whenever there is one, so the late write decision
-    // does not drive the enables of the whole row
-    if (rb_wq_valid) rb_ram_wdata_s1 <= rb_wq_row;
-  end
-
-  genvar gb;
-  generate
-    for (gb = 0; gb < NB; gb = gb + 1) begin : g_bank
-      tbl_rxbuf_free u_free (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .lc_flush      (lc_flush),
-          .fl_alloc      (rb_wr_bank_oh[gb]),
-          .fl_has_free   (rb_has_free[gb]),
-          .fl_alloc_row  (rb_alloc_row[BANK_AW*gb+:BANK_AW]),
-          .fl_release    (rb_rd_en[gb]),
-          .fl_release_row(rb_rd_row[gb]),
-          .fl_count      (rb_free_count[9*gb+:9])
-      );
-
-      tbl_ram_sp #(
-          .DEPTH(TBL_RB_BANK_ROWS),
-          .WIDTH(RW),
-          .AW   (BANK_AW)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (rb_ram_ce_s1[gb]),
-          .we   (rb_ram_we_s1[gb]),
-          .addr (rb_ram_addr_s1[gb]),
-          .wdata(rb_ram_wdata_s1),
-          .rdata(rb_bank_rdata[RW*gb+:RW])
-      );
-    end
-  endgenerate
-
-  reg [AW-1:0] rb_pick_id[0:(1<<NB)-1];
-
-  always @* begin
-    for (i = 0; i < (1 << NB); i = i + 1)
-    rb_pick_id[i] = {rb_pick_bank[i], rb_alloc_row[BANK_AW*rb_pick_bank[i]+:BANK_AW]};
-  end
-
-  wire [AW-1:0] rb_force_id = {rb_force_bank, rb_alloc_row[BANK_AW*rb_force_bank+:BANK_AW]};
-  wire [AW-1:0] rb_wr_id = rb_must_write ? rb_force_id : rb_pick_id[rb_bank_wanted];
 
   // Link the written row behind the last row of its VC. Each bank keeps the
   // successors of its own rows. The link is registered and written a cycle
@@ -407,6 +247,8 @@ module tbl_rxbuf #(
   always @* begin
     for (g = 0; g < NCONS; g = g + 1) rb_grp_next[g] = rb_head_next_q[rb_req_vc[g]];
   end
+
+  genvar gb;
 
   generate
     for (gb = 0; gb < NB; gb = gb + 1) begin : g_link
@@ -602,13 +444,9 @@ module tbl_rxbuf #(
   reg [ NCONS*3-1:0] rb_req_first;
   reg [ NCONS*3-1:0] rb_req_tail_cnt;
   reg [NCONS*RW-1:0] rb_req_tail_row;
-  reg [ NCONS*3-1:0] rb_req_vc_flat;
-  reg [ NCONS*2-1:0] rb_req_bank_flat;
 
   always @* begin
     for (g = 0; g < NCONS; g = g + 1) begin
-      rb_req_vc_flat[3*g+:3] = rb_req_vc[g];
-      rb_req_bank_flat[2*g+:2] = rb_req_bank[g];
       rb_req_first[3*g+:3] = rb_rd_off_q[rb_req_vc[g]];
       rb_req_tail_cnt[3*g+:3] = rb_tail_cnt[3*rb_req_vc[g]+:3];
       rb_req_tail_row[RW*g+:RW] = rb_tail_row[RW*rb_req_vc[g]+:RW];

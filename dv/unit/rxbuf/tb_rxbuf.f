@@ -2,6 +2,7 @@
 rtl/common/tbl_ram_sp.v
 rtl/link/tbl_rxbuf_gather.v
 rtl/link/tbl_rxbuf_wq.v
+rtl/link/tbl_rxbuf_bank.v
 rtl/link/tbl_rxbuf_rsp.v
 rtl/link/tbl_rxbuf_free.v
 rtl/link/tbl_rxbuf_occ.v
