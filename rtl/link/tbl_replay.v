@@ -1,28 +1,28 @@
 // Replay engine
 
 module tbl_replay (
-    input wire clk,
-    input wire rst_n,
-    input wire lc_up,
-    input wire lc_flush,
-    input wire [15:0] cfg_replay_timeout,
-    input wire [7:0] cfg_retry_limit,
-    input wire cm_store_valid,
-    input wire cm_store_beat,
-    input wire [1023:0] cm_store_data,
-    output wire [9:0] rp_next_seq,
-    output wire rp_space,
-    input wire pr_ack_valid,
-    input wire [9:0] pr_ack_seq,
-    input wire pr_nak,
-    output wire rp_replay_valid,
-    output wire [2047:0] rp_replay_data,
-    output wire [9:0] rp_replay_seq,
-    output wire rp_replay_active,
-    input wire cm_replay_take,
-    output wire ev_replay,
-    output wire ev_timeout,
-    output wire rp_link_fail
+    clk,
+    rst_n,
+    lc_up,
+    lc_flush,
+    cfg_replay_timeout,
+    cfg_retry_limit,
+    cm_store_valid,
+    cm_store_beat,
+    cm_store_data,
+    rp_next_seq,
+    rp_space,
+    pr_ack_valid,
+    pr_ack_seq,
+    pr_nak,
+    rp_replay_valid,
+    rp_replay_data,
+    rp_replay_seq,
+    rp_replay_active,
+    cm_replay_take,
+    ev_replay,
+    ev_timeout,
+    rp_link_fail
 );
 
   // The shared definitions hold many constants this unit does not use
@@ -30,19 +30,46 @@ module tbl_replay (
   `include "tbl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ROWS = 2 * TBL_REPLAY_FLITS;
-  localparam integer ROW_W = TBL_SEQ_W;
+  // Sizes, reduced only for the formal proofs
+  parameter integer SEQ_W = TBL_SEQ_W;
+  parameter integer BEAT_W = TBL_BEAT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lc_up;
+  input wire lc_flush;
+  input wire [15:0] cfg_replay_timeout;
+  input wire [7:0] cfg_retry_limit;
+  input wire cm_store_valid;
+  input wire cm_store_beat;
+  input wire [BEAT_W-1:0] cm_store_data;
+  output wire [SEQ_W-1:0] rp_next_seq;
+  output wire rp_space;
+  input wire pr_ack_valid;
+  input wire [SEQ_W-1:0] pr_ack_seq;
+  input wire pr_nak;
+  output wire rp_replay_valid;
+  output wire [2*BEAT_W-1:0] rp_replay_data;
+  output wire [SEQ_W-1:0] rp_replay_seq;
+  output wire rp_replay_active;
+  input wire cm_replay_take;
+  output wire ev_replay;
+  output wire ev_timeout;
+  output wire rp_link_fail;
+
+  localparam integer ROWS = 1 << SEQ_W;
+  localparam integer ROW_W = SEQ_W;
 
   // Two flits read ahead cover the two-cycle read latency at one flit per two cycles
   localparam [1:0] READ_AHEAD = 2'd2;
 
-  reg [TBL_SEQ_W-1:0] rp_oldest_q;
-  reg [TBL_SEQ_W-1:0] rp_next_q;
-  reg [TBL_SEQ_W-2:0] rp_store_row_q;
+  reg [SEQ_W-1:0] rp_oldest_q;
+  reg [SEQ_W-1:0] rp_next_q;
+  reg [SEQ_W-2:0] rp_store_row_q;
   reg rp_space_q;
   reg rp_active_q;
-  reg [TBL_SEQ_W-1:0] rp_rd_seq_q;
-  reg [TBL_SEQ_W-1:0] rp_head_q;
+  reg [SEQ_W-1:0] rp_rd_seq_q;
+  reg [SEQ_W-1:0] rp_head_q;
   reg [1:0] rp_owned_q;
   reg [15:0] rp_timer_q;
   reg [7:0] rp_retries_q;
@@ -54,7 +81,7 @@ module tbl_replay (
   reg ram_ce_q;
   reg ram_we_q;
   reg [ROW_W-1:0] ram_addr_q;
-  reg [TBL_BEAT_W-1:0] ram_wdata_q;
+  reg [BEAT_W-1:0] ram_wdata_q;
   reg rd0_s1_q;
   reg rd1_s1_q;
   reg rd0_s2_q;
@@ -63,28 +90,28 @@ module tbl_replay (
 
   // Replayed flit on offer, and beat 0 of the flit behind it
   reg out_valid_q;
-  reg [TBL_BEAT_W-1:0] out_beat0_q;
-  reg [TBL_BEAT_W-1:0] out_beat1_q;
-  reg [TBL_BEAT_W-1:0] stage_beat0_q;
+  reg [BEAT_W-1:0] out_beat0_q;
+  reg [BEAT_W-1:0] out_beat1_q;
+  reg [BEAT_W-1:0] stage_beat0_q;
 
   // Store beats from the commit stage
   wire store_now = cm_store_valid && !lc_flush;
   wire store_first = store_now && !cm_store_beat;
-  wire [TBL_SEQ_W-2:0] store_row = cm_store_beat ? rp_store_row_q : rp_next_q[TBL_SEQ_W-2:0];
+  wire [SEQ_W-2:0] store_row = cm_store_beat ? rp_store_row_q : rp_next_q[SEQ_W-2:0];
 
   // Check the ack against the window of unacked flits
-  wire [TBL_SEQ_W-1:0] ack_offset = pr_ack_seq - rp_oldest_q;
-  wire [TBL_SEQ_W-1:0] unacked = rp_next_q - rp_oldest_q;
-  wire [TBL_SEQ_W-1:0] head_offset = rp_head_q - rp_oldest_q;
+  wire [SEQ_W-1:0] ack_offset = pr_ack_seq - rp_oldest_q;
+  wire [SEQ_W-1:0] unacked = rp_next_q - rp_oldest_q;
+  wire [SEQ_W-1:0] head_offset = rp_head_q - rp_oldest_q;
   wire ack_in_window = pr_ack_valid && (ack_offset <= unacked);
-  wire ack_progress = ack_in_window && (ack_offset != {TBL_SEQ_W{1'b0}});
-  wire [TBL_SEQ_W-1:0] oldest_new = ack_in_window ? pr_ack_seq : rp_oldest_q;
+  wire ack_progress = ack_in_window && (ack_offset != {SEQ_W{1'b0}});
+  wire [SEQ_W-1:0] oldest_new = ack_in_window ? pr_ack_seq : rp_oldest_q;
   wire all_acked = (oldest_new == rp_next_q);
-  wire [TBL_SEQ_W-1:0] next_new = rp_next_q + {{(TBL_SEQ_W - 1) {1'b0}}, store_first};
-  wire [TBL_SEQ_W-1:0] unacked_new = next_new - oldest_new;
+  wire [SEQ_W-1:0] next_new = rp_next_q + {{(SEQ_W - 1) {1'b0}}, store_first};
+  wire [SEQ_W-1:0] unacked_new = next_new - oldest_new;
 
   // Replay timer, compared with at least so a timeout lowered by software still ends the wait
-  wire timer_run = lc_up && (unacked != {TBL_SEQ_W{1'b0}});
+  wire timer_run = lc_up && (unacked != {SEQ_W{1'b0}});
   wire timeout = timer_run && (rp_timer_q >= cfg_replay_timeout);
   wire retries_spent = ({1'b0, rp_retries_q} + 9'd1) >= {1'b0, cfg_retry_limit};
   wire link_fail = timeout && retries_spent;
@@ -113,7 +140,7 @@ module tbl_replay (
 
   // Register the RAM port, beat b of seq s at row 2(s mod 512) + b
   wire [ROW_W-1:0] ram_addr_d = store_now ? {store_row, cm_store_beat} :
-      rd_issue1 ? {ram_addr_q[ROW_W-1:1], 1'b1} : {rp_rd_seq_q[TBL_SEQ_W-2:0], 1'b0};
+      rd_issue1 ? {ram_addr_q[ROW_W-1:1], 1'b1} : {rp_rd_seq_q[SEQ_W-2:0], 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,11 +157,11 @@ module tbl_replay (
     if (store_now) ram_wdata_q <= cm_store_data;
   end
 
-  wire [TBL_BEAT_W-1:0] ram_rdata;
+  wire [BEAT_W-1:0] ram_rdata;
 
   tbl_ram_sp #(
       .DEPTH(ROWS),
-      .WIDTH(TBL_BEAT_W),
+      .WIDTH(BEAT_W),
       .AW   (ROW_W)
   ) u_ram (
       .clk  (clk),
@@ -156,13 +183,13 @@ module tbl_replay (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_oldest_q <= {TBL_SEQ_W{1'b0}};
-      rp_next_q <= {TBL_SEQ_W{1'b0}};
-      rp_store_row_q <= {(TBL_SEQ_W - 1) {1'b0}};
+      rp_oldest_q <= {SEQ_W{1'b0}};
+      rp_next_q <= {SEQ_W{1'b0}};
+      rp_store_row_q <= {(SEQ_W - 1) {1'b0}};
       rp_space_q <= 1'b1;
       rp_active_q <= 1'b0;
-      rp_rd_seq_q <= {TBL_SEQ_W{1'b0}};
-      rp_head_q <= {TBL_SEQ_W{1'b0}};
+      rp_rd_seq_q <= {SEQ_W{1'b0}};
+      rp_head_q <= {SEQ_W{1'b0}};
       rp_owned_q <= 2'd0;
       rd0_s1_q <= 1'b0;
       rd1_s1_q <= 1'b0;
@@ -176,12 +203,12 @@ module tbl_replay (
       ev_timeout_q <= 1'b0;
       rp_link_fail_q <= 1'b0;
     end else if (lc_flush) begin
-      rp_oldest_q <= {TBL_SEQ_W{1'b0}};
-      rp_next_q <= {TBL_SEQ_W{1'b0}};
+      rp_oldest_q <= {SEQ_W{1'b0}};
+      rp_next_q <= {SEQ_W{1'b0}};
       rp_space_q <= 1'b1;
       rp_active_q <= 1'b0;
-      rp_rd_seq_q <= {TBL_SEQ_W{1'b0}};
-      rp_head_q <= {TBL_SEQ_W{1'b0}};
+      rp_rd_seq_q <= {SEQ_W{1'b0}};
+      rp_head_q <= {SEQ_W{1'b0}};
       rp_owned_q <= 2'd0;
       rd0_s1_q <= 1'b0;
       rd1_s1_q <= 1'b0;
@@ -196,10 +223,10 @@ module tbl_replay (
       rp_link_fail_q <= 1'b0;
     end else begin
       // Window pointers and space
-      if (store_first) rp_store_row_q <= rp_next_q[TBL_SEQ_W-2:0];
+      if (store_first) rp_store_row_q <= rp_next_q[SEQ_W-2:0];
       rp_next_q   <= next_new;
       rp_oldest_q <= oldest_new;
-      rp_space_q  <= !unacked_new[TBL_SEQ_W-1];
+      rp_space_q  <= !unacked_new[SEQ_W-1];
 
       // Timer and retry count
       if (!timer_run || ack_progress || replay_start || timeout) rp_timer_q <= 16'd0;
@@ -245,8 +272,8 @@ module tbl_replay (
         rp_head_q   <= oldest_new;
         rp_owned_q  <= 2'd0;
       end else begin
-        if (rd_issue0) rp_rd_seq_q <= rp_rd_seq_q + 10'd1;
-        if (cm_replay_take) rp_head_q <= rp_head_q + 10'd1;
+        if (rd_issue0) rp_rd_seq_q <= rp_rd_seq_q + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+        if (cm_replay_take) rp_head_q <= rp_head_q + {{(SEQ_W - 1) {1'b0}}, 1'b1};
         rp_owned_q <= rp_owned_q + {1'b0, rd_issue0} - {1'b0, cm_replay_take};
         if (rp_active_q && !more_to_read && (rp_owned_q == 2'd0)) rp_active_q <= 1'b0;
       end
