@@ -22,8 +22,8 @@ Module                     Contents
 ``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
 ``tbl_rx_unpack``          slot VCs and message boundaries across flits
 ``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_gather``,
-                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_free``, ``tbl_rxbuf_rsp``,
-                           ``tbl_rxbuf_occ``)
+                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_bank`` with ``tbl_rxbuf_free``,
+                           ``tbl_rxbuf_rsp``, ``tbl_rxbuf_occ``)
 ``tbl_credit_ret``         freed and reported counts, batching, credit and sync flits
 ``tbl_credit_trk``         consumed and returned counts at the sender
 ``tbl_link_ctrl``          initialization, quiet period, epochs, peer reset
@@ -37,6 +37,24 @@ Module                     Contents
 ``tbl_ram_sp``             single-port RAM wrapper over the ASAP7 fakeram macros
 ``tbl_crc32_step``         CRC-32 of one beat, each bit a parity over a constant mask
 =========================  ==============================================================
+
+The credit tracker, the credit return unit, the pool occupancy unit, the free
+lists and the replay buffer take their sizes as parameters, whose defaults
+come from the shared definitions in ``rtl/include/tbl_defs.vh``. Only the
+formal harnesses set other values:
+
+======================  ===========================================================
+Unit                    Parameters
+======================  ===========================================================
+``tbl_credit_trk``      ``NUM_VC``, ``CNT_W``, ``DELTA_W``
+``tbl_credit_ret``      ``NCONS``, ``NUM_VC``, ``CNT_W``, ``DELTA_W``
+``tbl_rxbuf_occ``       ``NCONS``, ``NUM_VC``, ``CNT_W``, ``RES_SLOTS``, ``SHARED_SLOTS``
+``tbl_rxbuf_free``      ``DEPTH``
+``tbl_replay``          ``SEQ_W``, ``BEAT_W``
+======================  ===========================================================
+
+The VC fields of the ports stay 3 bits wide, and a unit built for fewer VCs
+reads only their low bits.
 
 Transmit path
 -------------

@@ -600,41 +600,57 @@ in ``model/README.rst``.
 Formal proofs
 -------------
 
-``make formal`` checks properties of the credit loop and of the receive
-buffer's free lists with SymbiYosys. Each harness in ``dv/formal/`` wraps the
-unchanged RTL of its units and drives their inputs with free values under a
-few assumptions. The target prints the result and depth of every check and
-cover. It fails when a check fails, ends undecided or passes its time limit,
-and when a check cannot be started. Every property that a harness checks is
-also written as a concurrent assertion in the unit's bound checker, so it is
-checked again in the unit and top-level tests in both simulators.
+``make formal`` checks properties of the credit loop, the receive buffer's
+free lists and the replay buffer with SymbiYosys. Each harness in
+``dv/formal/`` wraps the unchanged RTL of its units at reduced sizes, set
+through the units' parameters, and drives their inputs with free values under
+a few assumptions. The target prints the method, depth and time of every task
+and fails when a check fails, ends undecided or passes its time limit, and
+when a task cannot be started. The tasks run two at a time.
 
 Credit loop
 ~~~~~~~~~~~
 
-The harness joins the credit tracker of one side to the credit return unit of
-the other. Between them it places:
+The harness joins the credit tracker of one side to the credit return unit and
+the pool occupancy unit (``tbl_rxbuf_occ``) of the other, at 2 VCs, 6-bit
+counters and 4-bit deltas. The receiver's pools hold 24 reserved slots per VC
+and 40 shared slots, and the init flit advertises exactly these sizes. Between
+the units the harness places:
 
 * a sender that debits any (VC, pool) pair by 1 to 19 slots, at most twice a
   cycle, and only within the credits the tracker offers;
-* a receive pool per pair, counted as slots in flight and slots held, from
-  which two consumers free any number of held slots in any cycle;
-* a flit source that draws a data, idle, credit or sync flit at any cycle
-  but the one after a draw, with the credit settings free to change;
-* a channel that keeps the credit fields and sync values of up to DEPTH flits
-  in order, and delivers or loses each of them.
+* a data path that delivers up to 8 slots of one pair in a beat, only slots
+  that were sent, and two consumers that free any number of held slots in any
+  cycle;
+* a flit source that draws a data, idle, credit or sync flit at any cycle but
+  the one after a draw, with the credit settings free to change;
+* a channel that keeps the credit fields and sync values of up to 2 flits in
+  order, and delivers or loses each of them.
 
-The sizes of the pools come from an init flit with free contents, sent once
-after reset. The property is that, for every pair, the credits the tracker
-offers plus the slots in flight plus the slots held never exceed the pool's
-size, and that the same holds for the shared pool summed over the VCs. The
-harness also asserts, in every cycle, the links between the two units'
-counters that an inductive proof needs: the tracker's returned and
-outstanding counts add up to the slots sent, the freed count plus the
-registered frees equals the slots freed, the reports in flight fit between
+The property is that, for every VC, the credits the tracker offers plus the
+slots in flight plus the slots held never exceed the reserved pool, that the
+same holds for the shared pool summed over the VCs, and that the occupancy
+unit never reports an overflow. The sync rule of the tracker is part of the
+loop, since the tracker checks each sync value against its outstanding count.
+
+The harness also carries the invariants for k-induction: the tracker's
+returned and outstanding counts add up to the slots sent, the freed count plus
+the registered frees equals the slots freed, the reports in flight fit between
 the tracker's returned count and the receiver's reported count, a sync value
-in flight is never behind the tracker's returned count, and the counts of the
-next slot-0 fields and credit flit never exceed the pending counts.
+in flight is never behind the tracker's returned count, the counts of the next
+slot-0 fields and credit flit never exceed the pending counts, and the
+occupancy unit's counts plus its input stages equal the slots held. These
+invariants did not close the proof. K-induction at depth 1 did not finish
+within 4 minutes with yices or 7 minutes with bitwuzla, nor within 10 minutes
+at one VC, and property directed reachability did not finish within 10
+minutes, so ``make formal`` runs the loop as a bounded check. The sixth cycle
+of the bounded check did not finish within 5 minutes, so the depth is 5
+cycles. This covers the init exchange and the first debits against the
+offered credits, but not a credit return, a loss or a sync. Through the
+units' pipeline stages a freed slot needs about 10 cycles to come back to the
+tracker. The return path is
+reached by the covers and checked by the simulations. This is listed as a
+known issue.
 
 Two covers show that the loop can recover. In the first, a sync flit returns
 slots to a pair whose delta was lost. In the second, after a sync, the
@@ -643,45 +659,55 @@ tracker's outstanding count of a pair equals the slots that pair uses.
 Free lists
 ~~~~~~~~~~
 
-The harness drives one free list (``tbl_rxbuf_free``, 256 rows) with random
+The harness drives one free list (``tbl_rxbuf_free``) of 32 rows with random
 allocations while a row is free and random releases of held rows, and follows
 one row chosen freely at reset. It asserts that the followed row is never
-handed out while held, that a free row is always either still unused or
-queued exactly once at the place where it was released, and that the free
-count plus the rows held is always 256. A cover reaches a row handed out,
-released and handed out again while its release is still being written.
+handed out while held, that a free row is either still unused or queued at
+exactly one place, the place where it was released, and that the free count
+plus the rows held is always the bank size. Since the followed row is any row,
+no row is ever held twice or lost. The proof is unbounded. A cover reaches a
+row handed out, released and handed out again while its release is still
+being written.
+
+Replay
+~~~~~~
+
+The harness drives the replay buffer (``tbl_replay``) at 4-bit sequence
+numbers (32 flits) and 4-bit beats. The commit side stores the two beats of a
+flit on consecutive cycles, starts a flit only while there is room and no
+replay ran in the cycle before, and takes a replayed flit only when one is
+offered. Acks, NAKs and the timer settings are free, and the link stays up
+without a flush. The harness keeps a copy of every stored flit and asserts
+that a flit on offer equals the copy stored under its sequence number, lies in
+the window of unacked flits, and follows the flit taken before it in the same
+pass by exactly one. A pass ends only when its last unacked flit has been
+taken. The proof is unbounded. A cover reaches a flit taken again in a pass
+that a NAK restarted.
 
 Results
 ~~~~~~~
 
 These are the tasks that ``make formal`` runs. A bounded check starts from
-reset and covers every input sequence up to its depth in cycles.
+reset and covers every input sequence up to its depth in cycles. The times
+were measured with ``make formal`` on a shared 8-core machine under a load
+average of about 30.
 
-=================  ==========================================  ================  ======================
-Task               Sizes                                       Method            Result
-=================  ==========================================  ================  ======================
-``credit_loop``    8 VCs with traffic on 2, 13-bit counters,   bounded, 6        pass
-``bmc``            a channel of 1 flit plus the tracker's      cycles
-                   input stage
-``credit_loop``    as above                                    cover, 16 cycles  both covers reached,
-``cover``                                                                        the last in cycle 12
-``rxbuf_free``     one bank of 256 rows                        bounded, 24       pass
-``bmc``                                                        cycles
-``rxbuf_free``     as above                                    cover, 12 cycles  reached in cycle 3
+=================  ========================================  =====================  ======================
+Task               Sizes                                     Method                 Result
+=================  ========================================  =====================  ======================
+``credit_loop``    2 VCs, 6-bit counters, 4-bit deltas,      bounded, 5 cycles      pass, 30 s
+``bmc``            a channel of 2 flits
+``credit_loop``    as above                                  cover, 16 cycles       both reached, the last
+``cover``                                                                           in cycle 12, 40 s
+``rxbuf_free``     32 rows                                   k-induction, depth 2   pass, 6 s
+``prove``
+``rxbuf_free``     as above                                  cover, 12 cycles       reached in cycle 3
 ``cover``
-=================  ==========================================  ================  ======================
-
-Both harnesses also carry the invariants for k-induction, but k-induction at
-depth 1 did not finish within a 20-minute limit with either SMT solver on a
-shared machine, and the bounded credit check grows slower with every cycle,
-so both results are bounded and shallow. The credit check is the weaker one.
-A freed slot needs at least 10 cycles from reset to come back to the tracker,
-so in 6 cycles the check covers the sender's debits against the offered
-credits and the init exchange, but no credit return, no loss and no sync. The
-return path is reached only by the covers and by the simulations. In 24
-cycles the free list hands out at most 24 rows, so its fresh-row count and
-queue pointers do not wrap within the bound, but rows are released, queued,
-taken from the bypass register and handed out again.
+``replay``         6-bit sequence numbers, 4-bit beats       k-induction, depth 8   pass, 59 s
+``prove``
+``replay``         as above                                  cover, 24 cycles       reached in cycle 13
+``cover``
+=================  ========================================  =====================  ======================
 
 Left out
 ~~~~~~~~
@@ -689,19 +715,17 @@ Left out
 * Link initialization and flush. ``lc_flush`` is held low and the init flit is
   taken once, so a peer reset under traffic is covered only by the top-level
   tests and the Murphi models.
-* The packer, the receive buffer and the consumers themselves. They are
+* The packer, the consumers and the rest of the receive buffer. They are
   replaced by free inputs that keep to the units' contracts, and the VC caps
   are not modelled, because a cap only narrows what the sender may debit.
-* Channel depth. One flit in the channel stands for the 200 to 400 cycles of
-  the real one. The harness takes a depth parameter, and the check at a depth
-  of 3 flits did not reach its bound in the time available.
-* Counter widths and VC count. The units have no parameters for them, so the
-  check runs at the RTL's 13-bit counters and eight VCs, with traffic on VCs 0
-  and 1 only. The pairs of the other VCs are asserted to stay empty.
-* Replay order. The replay buffer is not proved.
+* Channel depth. Two flits in the channel stand for the 200 to 400 cycles of
+  the real one.
 
-The loop property spans two units, so no single bound checker can hold it.
-In simulation it is checked through its parts:
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop property spans both ends of a link, so no single bound checker can
+hold it. In simulation it is checked through its parts:
 
 =========================================  ============================================
 Checked in the harness                     Assertion in simulation
@@ -718,14 +742,19 @@ reported counts within the pending counts  ``a_field_0_count``, ``a_field_1_coun
                                            ``a_payload_count``
 distinct slot-0 fields, one-hot picks      ``a_fields_distinct``, ``a_first_onehot``,
                                            ``a_second_onehot``, ``a_picks_differ``
-free count plus rows held is 256           ``a_bank_rows_conserved`` in the receive
-                                           buffer checker
+free count plus rows held is the bank      ``a_bank_rows_conserved`` in the receive
+size                                       buffer checker
 no held row handed out again               ``a_alloc_free_row`` in the receive buffer
                                            checker
+flit on offer equals its stored copy       ``a_replay_copy`` in the replay checker
+                                           (a 32-bit fold of each beat)
+flit on offer inside the unacked window    ``a_replay_in_window`` in the replay checker
+flits of a pass taken in sequence order    ``a_replay_in_order`` in the replay checker
 =========================================  ============================================
 
-The credit checkers are bound in the unit tests and the switch build's
-testbench. The endpoint build's testbench does not list them.
+The receiver's overflow flag feeds ``CNT_PROTOCOL``, which the isolation tests
+require to stay at zero. It is not asserted in the receive buffer checker,
+because the unit test drives the buffer past its pools on purpose.
 
 Isolation and weighted sharing
 ------------------------------

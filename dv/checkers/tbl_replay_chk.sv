@@ -6,6 +6,7 @@ module tbl_replay_chk (
     input wire lc_flush,
     input wire cm_store_valid,
     input wire cm_store_beat,
+    input wire [1023:0] cm_store_data,
     input wire cm_replay_take,
     input wire rp_space,
     input wire rp_replay_valid,
@@ -117,6 +118,56 @@ module tbl_replay_chk (
       lc_flush |=> unacked == 10'd0 && !rp_replay_active && !rp_replay_valid)
   else fail("a_flush_empties");
 
+  // Keep a 32-bit fold of every stored beat, by sequence number
+  function automatic [31:0] fold(input [1023:0] beat);
+    fold = 32'd0;
+    for (int w = 0; w < 32; w++) fold = fold ^ beat[32*w+:32];
+  endfunction
+
+  logic [31:0] copy0  [512];
+  logic [31:0] copy1  [512];
+  logic [ 8:0] newest;
+
+  always_ff @(posedge clk) begin
+    if (cm_store_valid && !lc_flush) begin
+      if (!cm_store_beat) begin
+        copy0[rp_next_q[8:0]] <= fold(cm_store_data);
+        newest <= rp_next_q[8:0];
+      end else begin
+        copy1[newest] <= fold(cm_store_data);
+      end
+    end
+  end
+
+  // The flit on offer is the one stored under its sequence number
+  a_replay_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_replay_valid |-> fold(
+      rp_replay_data[1023:0]
+  ) == copy0[rp_replay_seq[8:0]] && fold(
+      rp_replay_data[2047:1024]
+  ) == copy1[rp_replay_seq[8:0]])
+  else fail("a_replay_copy");
+
+  // Flits of one pass are taken in sequence order, none skipped or repeated
+  logic taken;
+  logic [9:0] last_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+    end else if (rd_restart || lc_flush) begin
+      taken <= 1'b0;
+    end else if (cm_replay_take) begin
+      taken <= 1'b1;
+      last_taken <= rp_replay_seq;
+    end
+  end
+
+  a_replay_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_replay_valid && taken |-> rp_replay_seq == 10'(last_taken + 10'd1))
+  else fail("a_replay_in_order");
+
   // Count NAKs taken, timeouts, and replays started again while one runs
   longint unsigned cover_nak = 0;
   longint unsigned cover_timeout = 0;
@@ -146,6 +197,7 @@ bind tbl_replay tbl_replay_chk u_chk (
     .lc_flush        (lc_flush),
     .cm_store_valid  (cm_store_valid),
     .cm_store_beat   (cm_store_beat),
+    .cm_store_data   (cm_store_data),
     .cm_replay_take  (cm_replay_take),
     .rp_space        (rp_space),
     .rp_replay_valid (rp_replay_valid),

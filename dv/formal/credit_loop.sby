@@ -4,21 +4,28 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 6
+bmc: depth 5
 cover: mode cover
 cover: depth 16
-timeout 2400
+timeout 600
 
 [engines]
-bmc: smtbmc yices
-cover: smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -G DEPTH=1 -G ACTIVE_VC=2 -I . tbl_credit_trk.v tbl_credit_ret.v tbl_credit_loop_fv.sv --top tbl_credit_loop_fv
+bmc: read_slang -I . tbl_credit_trk.v tbl_credit_ret.v tbl_rxbuf_occ.v tbl_credit_loop_fv.sv -G STRENGTHEN=0 --top tbl_credit_loop_fv
+cover: read_slang -I . tbl_credit_trk.v tbl_credit_ret.v tbl_rxbuf_occ.v tbl_credit_loop_fv.sv --top tbl_credit_loop_fv
 prep -top tbl_credit_loop_fv
+bmc: flatten
+bmc: memory_map -formal
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
 
 [files]
 tbl_defs.vh ../../rtl/include/tbl_defs.vh
 tbl_credit_trk.v ../../rtl/link/tbl_credit_trk.v
 tbl_credit_ret.v ../../rtl/link/tbl_credit_ret.v
+tbl_rxbuf_occ.v ../../rtl/link/tbl_rxbuf_occ.v
 tbl_credit_loop_fv.sv

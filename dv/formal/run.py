@@ -16,8 +16,10 @@ HERE = os.path.join(ROOT, "dv", "formal")
 JOBS = [
     ("credit_loop", "bmc"),
     ("credit_loop", "cover"),
-    ("rxbuf_free", "bmc"),
+    ("rxbuf_free", "prove"),
     ("rxbuf_free", "cover"),
+    ("replay", "prove"),
+    ("replay", "cover"),
 ]
 
 

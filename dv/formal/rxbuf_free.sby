@@ -1,13 +1,13 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
-timeout 2400
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -1,15 +1,17 @@
 // Receive buffer free list proof harness
 
-module tbl_rxbuf_free_fv (
+module tbl_rxbuf_free_fv #(
+    parameter integer ROWS = 32,
+    parameter integer AW   = $clog2(ROWS)
+) (
     input wire clk,
     input wire rst_n,
-    input wire [7:0] row_pick,
+    input wire [AW-1:0] row_pick,
     input wire alloc,
     input wire release_valid,
-    input wire [7:0] release_row
+    input wire [AW-1:0] release_row
 );
 
-  localparam integer ROWS = 256;
 
   // Hold reset for the first cycle only
   reg start_q = 1'b1;
@@ -18,17 +20,19 @@ module tbl_rxbuf_free_fv (
   always @(*) assume (rst_n == !start_q);
 
   // Follow one row, chosen freely in the reset cycle
-  reg [7:0] row_q;
+  reg [AW-1:0] row_q;
   always @(posedge clk) begin
     if (start_q) row_q <= row_pick;
   end
 
   // Free list under proof
   wire has_free;
-  wire [7:0] alloc_row;
-  wire [8:0] free_count;
+  wire [AW-1:0] alloc_row;
+  wire [AW:0] free_count;
 
-  tbl_rxbuf_free u_free (
+  tbl_rxbuf_free #(
+      .DEPTH(ROWS)
+  ) u_free (
       .clk           (clk),
       .rst_n         (rst_n),
       .lc_flush      (1'b0),
@@ -41,15 +45,15 @@ module tbl_rxbuf_free_fv (
   );
 
   // Count rows held by their owners, and whether the followed row is held
-  reg [8:0] held_q;
+  reg [AW:0] held_q;
   reg row_held_q;
-  reg [7:0] row_at_q;
+  reg [AW-1:0] row_at_q;
   wire take_row = alloc && alloc_row == row_q;
   wire give_row = release_valid && release_row == row_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= 9'd0;
+      held_q <= 0;
       row_held_q <= 1'b0;
     end else begin
       held_q <= held_q + alloc - release_valid;
@@ -70,10 +74,10 @@ module tbl_rxbuf_free_fv (
   end
 
   // Rows in the queue, from the read pointer
-  wire [7:0] queued = u_free.fl_wr_q - u_free.fl_rd_q;
+  wire [AW-1:0] queued = u_free.fl_wr_q - u_free.fl_rd_q;
   wire row_fresh = {1'b0, row_q} >= u_free.fl_fresh_q;
   wire row_queued = !row_held_q && !row_fresh;
-  wire [7:0] row_at_value = (u_free.fl_pend_q && u_free.fl_pend_at_q == row_at_q) ?
+  wire [AW-1:0] row_at_value = (u_free.fl_pend_q && u_free.fl_pend_at_q == row_at_q) ?
       u_free.fl_pend_row_q : u_free.fl_fifo_q[row_at_q];
 
   // Never hand out a held row, and never lose a free one
@@ -83,7 +87,7 @@ module tbl_rxbuf_free_fv (
       assert (free_count + held_q == ROWS);
       if (row_held_q) assert (!row_fresh);
       if (row_queued) begin
-        assert (u_free.fl_cnt_q != 0 && 8'(row_at_q - u_free.fl_rd_q) < u_free.fl_cnt_q);
+        assert (u_free.fl_cnt_q != 0 && AW'(row_at_q - u_free.fl_rd_q) < u_free.fl_cnt_q);
         assert (row_at_value == row_q);
       end
     end
@@ -94,10 +98,10 @@ module tbl_rxbuf_free_fv (
     if (rst_n && !start_q) begin
       assert (u_free.fl_fresh_q <= ROWS && u_free.fl_cnt_q <= u_free.fl_fresh_q);
       assert (held_q == u_free.fl_fresh_q - u_free.fl_cnt_q);
-      assert (queued == u_free.fl_cnt_q[7:0]);
-      assert (u_free.fl_cnt_inc_q == u_free.fl_cnt_q + 9'd1);
-      assert (u_free.fl_cnt_dec_q == u_free.fl_cnt_q - 9'd1);
-      if (u_free.fl_pend_q) assert (u_free.fl_pend_at_q == 8'(u_free.fl_wr_q - 8'd1));
+      assert (queued == u_free.fl_cnt_q[AW-1:0]);
+      assert (u_free.fl_cnt_inc_q == u_free.fl_cnt_q + 1'b1);
+      assert (u_free.fl_cnt_dec_q == (AW + 1)'(u_free.fl_cnt_q - 1'b1));
+      if (u_free.fl_pend_q) assert (u_free.fl_pend_at_q == AW'(u_free.fl_wr_q - 1'b1));
     end
   end
 
@@ -106,8 +110,8 @@ module tbl_rxbuf_free_fv (
   generate
     for (gp = 0; gp < ROWS; gp = gp + 1) begin : g_entry
       wire pending = u_free.fl_pend_q && u_free.fl_pend_at_q == gp;
-      wire [7:0] value = pending ? u_free.fl_pend_row_q : u_free.fl_fifo_q[gp];
-      wire in_queue = 8'(gp - u_free.fl_rd_q) < u_free.fl_cnt_q;
+      wire [AW-1:0] value = pending ? u_free.fl_pend_row_q : u_free.fl_fifo_q[gp];
+      wire in_queue = AW'(gp - u_free.fl_rd_q) < u_free.fl_cnt_q;
       always @(*) begin
         if (rst_n && !start_q && in_queue && value == row_q) begin
           assert (row_queued && row_at_q == gp);
