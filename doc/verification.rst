@@ -643,14 +643,15 @@ occupancy unit's counts plus its input stages equal the slots held. These
 invariants did not close the proof. K-induction at depth 1 did not finish
 within 4 minutes with yices or 7 minutes with bitwuzla, nor within 10 minutes
 at one VC, and property directed reachability did not finish within 10
-minutes, so ``make formal`` runs the loop as a bounded check. The sixth cycle
-of the bounded check did not finish within 5 minutes, so the depth is 5
-cycles. This covers the init exchange and the first debits against the
-offered credits, but not a credit return, a loss or a sync. Through the
-units' pipeline stages a freed slot needs about 10 cycles to come back to the
-tracker. The return path is
-reached by the covers and checked by the simulations. This is listed as a
-known issue.
+minutes, so ``make formal`` runs the loop as a bounded check, in which the
+invariants are checked too. The eighth cycle of the bounded check did not
+finish within 6 minutes, so the depth is 7 cycles. In 7 cycles the sender
+takes the init flit and debits, slots arrive and are freed, and the frees
+reach the receiver's counts, but no report reaches the channel. A freed slot
+needs about 10 cycles to come back to the tracker, so the bound covers no
+credit return, no loss and no sync, and it falls short of the round trip and
+sync interval that the proof should cover. The return path is reached by the
+covers and checked by the simulations.
 
 Two covers show that the loop can recover. In the first, a sync flit returns
 slots to a pair whose delta was lost. In the second, after a sync, the
@@ -695,7 +696,7 @@ average of about 30.
 =================  ========================================  =====================  ======================
 Task               Sizes                                     Method                 Result
 =================  ========================================  =====================  ======================
-``credit_loop``    2 VCs, 6-bit counters, 4-bit deltas,      bounded, 5 cycles      pass, 30 s
+``credit_loop``    2 VCs, 6-bit counters, 4-bit deltas,      bounded, 7 cycles      pass, 67 s
 ``bmc``            a channel of 2 flits
 ``credit_loop``    as above                                  cover, 16 cycles       both reached, the last
 ``cover``                                                                           in cycle 12, 40 s

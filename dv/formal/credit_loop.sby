@@ -4,24 +4,17 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 5
+bmc: depth 7
 cover: mode cover
 cover: depth 16
 timeout 600
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-bmc: read_slang -I . tbl_credit_trk.v tbl_credit_ret.v tbl_rxbuf_occ.v tbl_credit_loop_fv.sv -G STRENGTHEN=0 --top tbl_credit_loop_fv
-cover: read_slang -I . tbl_credit_trk.v tbl_credit_ret.v tbl_rxbuf_occ.v tbl_credit_loop_fv.sv --top tbl_credit_loop_fv
+read_slang -I . tbl_credit_trk.v tbl_credit_ret.v tbl_rxbuf_occ.v tbl_credit_loop_fv.sv --top tbl_credit_loop_fv
 prep -top tbl_credit_loop_fv
-bmc: flatten
-bmc: memory_map -formal
-bmc: techmap
-bmc: opt -fast
-bmc: setundef -anyseq
 
 [files]
 tbl_defs.vh ../../rtl/include/tbl_defs.vh

@@ -6,8 +6,7 @@ module tbl_credit_loop_fv #(
     parameter integer DELTA_W = 4,
     parameter integer DEPTH = 2,
     parameter integer RES_SLOTS = 24,
-    parameter integer SHARED_SLOTS = 40,
-    parameter integer STRENGTHEN = 1
+    parameter integer SHARED_SLOTS = 40
 ) (
     input wire clk,
     input wire rst_n,
@@ -438,92 +437,88 @@ module tbl_credit_loop_fv #(
     for (v = 0; v < NUM_VC; v = v + 1) held_shared_sum = held_shared_sum + held_q[2*v+1];
   endfunction
 
-  // Invariants that make the proof inductive, left out for property directed reachability
-  generate
-    if (STRENGTHEN) begin : g_strengthen
-      always @(*) begin
-        if (rst_n && up_q) begin
-          for (i = 0; i < NUM_VC; i = i + 1) begin
-            assert (u_trk.tk_res_size_q[i] == res_size_q[i]);
-            assert (res_size_q[i] <= RES_SLOTS);
-            assert (WW'(trk_res_avail[CW*i+:CW]) + u_trk.tk_outstanding_q[2*i] <= res_size_q[i]);
-          end
-          assert (u_trk.tk_sh_size_q == sh_size_q);
-          assert (sh_size_q <= SHARED_SLOTS);
-          assert (u_trk.tk_sh_total_q == sh_outstanding + sh_returning);
-          assert (WW'(trk_sh_avail) + u_trk.tk_sh_total_q <= sh_size_q);
-          for (i = 0; i < NIDX; i = i + 1) begin
-            assert (u_trk.tk_outstanding_q[i] <= pair_size(i));
-            assert (WW'(in_flight_q[i]) + held_q[i] <= u_trk.tk_outstanding_q[i]);
-            assert (held_last[i] <= pair_size(i));
-          end
-          assert (sh_held_last <= sh_size_q);
-        end
-        if (rst_n) begin
-          assert (!(u_trk.tk_sync_valid_s1 && u_trk.tk_delta_valid_s1));
-          assert (chan_count_q <= DEPTH);
-          for (i = 0; i < NIDX; i = i + 1) begin
-            assert (u_trk.tk_returned_q[i] + u_trk.tk_outstanding_q[i] == sent_q[i]);
-            assert (WW'(CW'(sent_q[i] - freed_q[i])) == WW'(in_flight_q[i]) + held_q[i]);
-            assert (u_ret.cr_freed_q[i] + u_ret.cr_free_s1[i] == freed_q[i]);
-            assert (WW'(in_flight_q[i]) + held_q[i] < (1 << CW));
-            assert (chain_ok[i]);
-            if (!draw_last_q) assert (u_ret.cr_payload_q[i] <= u_ret.cr_pending_q[i]);
+  // Links between the units and the harness counts, kept for k-induction
+  always @(*) begin
+    if (rst_n && up_q) begin
+      for (i = 0; i < NUM_VC; i = i + 1) begin
+        assert (u_trk.tk_res_size_q[i] == res_size_q[i]);
+        assert (res_size_q[i] <= RES_SLOTS);
+        assert (WW'(trk_res_avail[CW*i+:CW]) + u_trk.tk_outstanding_q[2*i] <= res_size_q[i]);
+      end
+      assert (u_trk.tk_sh_size_q == sh_size_q);
+      assert (sh_size_q <= SHARED_SLOTS);
+      assert (u_trk.tk_sh_total_q == sh_outstanding + sh_returning);
+      assert (WW'(trk_sh_avail) + u_trk.tk_sh_total_q <= sh_size_q);
+      for (i = 0; i < NIDX; i = i + 1) begin
+        assert (u_trk.tk_outstanding_q[i] <= pair_size(i));
+        assert (WW'(in_flight_q[i]) + held_q[i] <= u_trk.tk_outstanding_q[i]);
+        assert (held_last[i] <= pair_size(i));
+      end
+      assert (sh_held_last <= sh_size_q);
+    end
+    if (rst_n) begin
+      assert (!(u_trk.tk_sync_valid_s1 && u_trk.tk_delta_valid_s1));
+      assert (chan_count_q <= DEPTH);
+      for (i = 0; i < NIDX; i = i + 1) begin
+        assert (u_trk.tk_returned_q[i] + u_trk.tk_outstanding_q[i] == sent_q[i]);
+        assert (WW'(CW'(sent_q[i] - freed_q[i])) == WW'(in_flight_q[i]) + held_q[i]);
+        assert (u_ret.cr_freed_q[i] + u_ret.cr_free_s1[i] == freed_q[i]);
+        assert (WW'(in_flight_q[i]) + held_q[i] < (1 << CW));
+        assert (chain_ok[i]);
+        if (!draw_last_q) assert (u_ret.cr_payload_q[i] <= u_ret.cr_pending_q[i]);
 
-            // Receiver's accounting against the slots held
-            assert (u_occ.oc_occ_q[i] + u_occ.oc_in_q[i] + u_occ.oc_in[i] ==
-                  CW'(held_q[i] + u_occ.oc_out_q[i] + u_occ.oc_out[i]));
-          end
-          assert ((CW + 1)'(u_occ.oc_sh_q + sh_staged) ==
-                (CW + 1)'(held_shared_sum() + u_occ.oc_out_sh_q + u_occ.oc_out_sh));
-          assert (u_occ.oc_in_sh_q == staged_shared(1'b0));
-          assert (u_occ.oc_out_sh_q == staged_shared(1'b1));
-          assert (!u_occ.oc_over_q);
-          for (k = 0; k < 8; k = k + 1) begin
-            if (u_occ.oc_up_valid_q && u_occ.oc_slot_valid_q[k])
-              assert (u_occ.oc_slot_vc_q[3*k+:3] < NUM_VC);
-          end
-          for (k = 0; k < 2; k = k + 1) begin
-            if (u_occ.oc_free_valid_q[k]) assert (u_occ.oc_free_vc_q[3*k+:3] < NUM_VC);
-          end
-          for (k = 0; k < 2; k = k + 1) begin
-            if (u_ret.cr_cu_q[k][0]) begin
-              assert (u_ret.cr_cu_q[k][5+:DW] != 0);
-              assert (u_ret.cr_cu_q[k][5+:DW] <= u_ret.cr_pending_q[{
-              u_ret.cr_cu_q[k][1+:VW], u_ret.cr_cu_q[k][4]
-            }]);
-              assert (u_ret.cr_cu_q[k][3:1] < NUM_VC);
-            end
-          end
-          if (u_ret.cr_cu_q[0][0] && u_ret.cr_cu_q[1][0])
-            assert (u_ret.cr_cu_q[0][4:1] != u_ret.cr_cu_q[1][4:1]);
-          assert ((u_ret.cr_first_q & (u_ret.cr_first_q - 1'b1)) == 0);
-          assert ((u_ret.cr_second_q & (u_ret.cr_second_q - 1'b1)) == 0);
-          assert ((u_ret.cr_first_q & u_ret.cr_second_q) == 0);
+        // Receiver's accounting against the slots held
+        assert (u_occ.oc_occ_q[i] + u_occ.oc_in_q[i] + u_occ.oc_in[i] ==
+              CW'(held_q[i] + u_occ.oc_out_q[i] + u_occ.oc_out[i]));
+      end
+      assert ((CW + 1)'(u_occ.oc_sh_q + sh_staged) ==
+            (CW + 1)'(held_shared_sum() + u_occ.oc_out_sh_q + u_occ.oc_out_sh));
+      assert (u_occ.oc_in_sh_q == staged_shared(1'b0));
+      assert (u_occ.oc_out_sh_q == staged_shared(1'b1));
+      assert (!u_occ.oc_over_q);
+      for (k = 0; k < 8; k = k + 1) begin
+        if (u_occ.oc_up_valid_q && u_occ.oc_slot_valid_q[k])
+          assert (u_occ.oc_slot_vc_q[3*k+:3] < NUM_VC);
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        if (u_occ.oc_free_valid_q[k]) assert (u_occ.oc_free_vc_q[3*k+:3] < NUM_VC);
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        if (u_ret.cr_cu_q[k][0]) begin
+          assert (u_ret.cr_cu_q[k][5+:DW] != 0);
+          assert (u_ret.cr_cu_q[k][5+:DW] <= u_ret.cr_pending_q[{
+          u_ret.cr_cu_q[k][1+:VW], u_ret.cr_cu_q[k][4]
+        }]);
+          assert (u_ret.cr_cu_q[k][3:1] < NUM_VC);
         end
       end
+      if (u_ret.cr_cu_q[0][0] && u_ret.cr_cu_q[1][0])
+        assert (u_ret.cr_cu_q[0][4:1] != u_ret.cr_cu_q[1][4:1]);
+      assert ((u_ret.cr_first_q & (u_ret.cr_first_q - 1'b1)) == 0);
+      assert ((u_ret.cr_second_q & (u_ret.cr_second_q - 1'b1)) == 0);
+      assert ((u_ret.cr_first_q & u_ret.cr_second_q) == 0);
+    end
+  end
 
-      // Everything starts empty after reset
-      always @(*) begin
-        if (rst_n && !up_q) begin
-          assert (chan_count_q == 0 && !draw_last_q);
-          assert (!u_trk.tk_sync_valid_s1 && !u_trk.tk_delta_valid_s1);
-          assert (u_trk.tk_sh_total_q == 0 && u_trk.tk_sh_ret_sum_s3 == 0 && trk_sh_avail == 0);
-          assert (trk_res_avail == 0 && cr_slot0_cu == 0);
-          assert (u_trk.tk_sh_size_q == 0);
-          for (i = 0; i < NUM_VC; i = i + 1)
-          assert (u_trk.tk_sh_ret_s2[i] == 0 && u_trk.tk_res_size_q[i] == 0);
-          for (i = 0; i < NIDX; i = i + 1) begin
-            assert (u_trk.tk_outstanding_q[i] == 0 && u_trk.tk_returned_q[i] == 0);
-            assert (sent_q[i] == 0 && freed_q[i] == 0 && in_flight_q[i] == 0 && held_q[i] == 0);
-            assert (u_ret.cr_freed_q[i] == 0 && u_ret.cr_pending_q[i] == 0);
-            assert (u_ret.cr_free_s1[i] == 0 && u_ret.cr_payload_q[i] == 0);
-            assert (u_occ.oc_occ_q[i] == 0 && u_occ.oc_in_q[i] == 0 && u_occ.oc_out_q[i] == 0);
-          end
-        end
+  // Everything starts empty after reset
+  always @(*) begin
+    if (rst_n && !up_q) begin
+      assert (chan_count_q == 0 && !draw_last_q);
+      assert (!u_trk.tk_sync_valid_s1 && !u_trk.tk_delta_valid_s1);
+      assert (u_trk.tk_sh_total_q == 0 && u_trk.tk_sh_ret_sum_s3 == 0 && trk_sh_avail == 0);
+      assert (trk_res_avail == 0 && cr_slot0_cu == 0);
+      assert (u_trk.tk_sh_size_q == 0);
+      for (i = 0; i < NUM_VC; i = i + 1)
+      assert (u_trk.tk_sh_ret_s2[i] == 0 && u_trk.tk_res_size_q[i] == 0);
+      for (i = 0; i < NIDX; i = i + 1) begin
+        assert (u_trk.tk_outstanding_q[i] == 0 && u_trk.tk_returned_q[i] == 0);
+        assert (sent_q[i] == 0 && freed_q[i] == 0 && in_flight_q[i] == 0 && held_q[i] == 0);
+        assert (u_ret.cr_freed_q[i] == 0 && u_ret.cr_pending_q[i] == 0);
+        assert (u_ret.cr_free_s1[i] == 0 && u_ret.cr_payload_q[i] == 0);
+        assert (u_occ.oc_occ_q[i] == 0 && u_occ.oc_in_q[i] == 0 && u_occ.oc_out_q[i] == 0);
       end
     end
-  endgenerate
+  end
 
   // Mark pairs whose delta was lost since the sender last took a sync
   reg [NIDX-1:0] lost_q;

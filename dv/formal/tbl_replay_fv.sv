@@ -1,9 +1,8 @@
 // Replay proof harness
 
 module tbl_replay_fv #(
-    parameter integer SEQ_W = 6,
-    parameter integer BEAT_W = 4,
-    parameter integer STRENGTHEN = 1
+    parameter integer SEQ_W  = 6,
+    parameter integer BEAT_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -152,53 +151,48 @@ module tbl_replay_fv #(
     else stored = u_rp.u_ram.g_flops.mem_q[row];
   endfunction
 
-  generate
-    if (STRENGTHEN) begin : g_strengthen
-      always @(*) begin
-        if (rst_n) begin
-          assert (unacked <= FLITS);
-          assert (space == (unacked < FLITS));
-          assert (u_rp.rp_owned_q <= 2'd2);
-          assert (SEQ_W'(u_rp.rp_rd_seq_q - u_rp.rp_head_q) == u_rp.rp_owned_q);
-          if (replay_active) assert (rd_offset <= unacked && head_offset <= rd_offset);
-          if (!replay_active) assert (u_rp.rp_owned_q == 0 && !replay_valid);
-          if (replay_valid) assert (u_rp.rp_owned_q != 0);
-          if (u_rp.rd1_held_q) assert (replay_valid && !u_rp.rd0_s2_q && !u_rp.rd1_s2_q);
-          if (beat1_due_q) assert (newest_q == IW'(u_rp.rp_next_q - 1'b1));
-          if (beat1_due_q) assert (u_rp.rp_store_row_q == newest_q);
-          if (taken_q) assert (SEQ_W'(last_taken_q + 1'b1) == u_rp.rp_head_q);
+  always @(*) begin
+    if (rst_n) begin
+      assert (unacked <= FLITS);
+      assert (space == (unacked < FLITS));
+      assert (u_rp.rp_owned_q <= 2'd2);
+      assert (SEQ_W'(u_rp.rp_rd_seq_q - u_rp.rp_head_q) == u_rp.rp_owned_q);
+      if (replay_active) assert (rd_offset <= unacked && head_offset <= rd_offset);
+      if (!replay_active) assert (u_rp.rp_owned_q == 0 && !replay_valid);
+      if (replay_valid) assert (u_rp.rp_owned_q != 0);
+      if (u_rp.rd1_held_q) assert (replay_valid && !u_rp.rd0_s2_q && !u_rp.rd1_s2_q);
+      if (beat1_due_q) assert (newest_q == IW'(u_rp.rp_next_q - 1'b1));
+      if (beat1_due_q) assert (u_rp.rp_store_row_q == newest_q);
+      if (taken_q) assert (SEQ_W'(last_taken_q + 1'b1) == u_rp.rp_head_q);
 
-          // Reads in flight carry the flit issued last or the flit offered next
-          if (u_rp.rd0_s1_q)
-            assert (u_rp.ram_ce_q && !u_rp.ram_we_q && u_rp.ram_addr_q == {latest[IW-1:0], 1'b0});
-          if (u_rp.rd1_s1_q)
-            assert (u_rp.ram_ce_q && !u_rp.ram_we_q && u_rp.ram_addr_q == {latest[IW-1:0], 1'b1});
-          assert (u_rp.rd1_s1_q == u_rp.rd0_s2_q);
-          assert (u_rp.rp_owned_q == replay_valid + (u_rp.rd1_s2_q || u_rp.rd1_held_q) +
-                  (u_rp.rd0_s1_q || u_rp.rd0_s2_q));
-          if (u_rp.rd1_s1_q) assert (latest == loading);
-          if (u_rp.rd0_s1_q)
-            assert (latest == SEQ_W'(loading + (u_rp.rd1_s2_q || u_rp.rd1_held_q)));
-          if (u_rp.rd0_s1_q || u_rp.rd0_s2_q) assert (replay_active && latest_offset < unacked);
-          if (u_rp.rd0_s2_q) assert (u_rp.u_ram.g_flops.rdata_q == copy0_q[latest[IW-1:0]]);
-          if (u_rp.rd1_s2_q || u_rp.rd1_held_q) begin
-            assert (u_rp.u_ram.g_flops.rdata_q == copy1_q[loading[IW-1:0]]);
-            assert (u_rp.stage_beat0_q == copy0_q[loading[IW-1:0]]);
-            assert (loading_offset < unacked);
-          end
-          if (u_rp.rd0_s1_q) assert (!u_rp.rd0_s2_q && !u_rp.rd1_s1_q);
+      // Reads in flight carry the flit issued last or the flit offered next
+      if (u_rp.rd0_s1_q)
+        assert (u_rp.ram_ce_q && !u_rp.ram_we_q && u_rp.ram_addr_q == {latest[IW-1:0], 1'b0});
+      if (u_rp.rd1_s1_q)
+        assert (u_rp.ram_ce_q && !u_rp.ram_we_q && u_rp.ram_addr_q == {latest[IW-1:0], 1'b1});
+      assert (u_rp.rd1_s1_q == u_rp.rd0_s2_q);
+      assert (u_rp.rp_owned_q == replay_valid + (u_rp.rd1_s2_q || u_rp.rd1_held_q) +
+              (u_rp.rd0_s1_q || u_rp.rd0_s2_q));
+      if (u_rp.rd1_s1_q) assert (latest == loading);
+      if (u_rp.rd0_s1_q) assert (latest == SEQ_W'(loading + (u_rp.rd1_s2_q || u_rp.rd1_held_q)));
+      if (u_rp.rd0_s1_q || u_rp.rd0_s2_q) assert (replay_active && latest_offset < unacked);
+      if (u_rp.rd0_s2_q) assert (u_rp.u_ram.g_flops.rdata_q == copy0_q[latest[IW-1:0]]);
+      if (u_rp.rd1_s2_q || u_rp.rd1_held_q) begin
+        assert (u_rp.u_ram.g_flops.rdata_q == copy1_q[loading[IW-1:0]]);
+        assert (u_rp.stage_beat0_q == copy0_q[loading[IW-1:0]]);
+        assert (loading_offset < unacked);
+      end
+      if (u_rp.rd0_s1_q) assert (!u_rp.rd0_s2_q && !u_rp.rd1_s1_q);
 
-          // Rows of the unacked flits hold their copies
-          for (s = 0; s < FLITS; s = s + 1) begin
-            if ({1'b0, IW'(s - u_rp.rp_oldest_q[IW-1:0])} < unacked) begin
-              assert (stored({s[IW-1:0], 1'b0}) == copy0_q[s]);
-              if (!(beat1_due_q && newest_q == s)) assert (stored({s[IW-1:0], 1'b1}) == copy1_q[s]);
-            end
-          end
+      // Rows of the unacked flits hold their copies
+      for (s = 0; s < FLITS; s = s + 1) begin
+        if ({1'b0, IW'(s - u_rp.rp_oldest_q[IW-1:0])} < unacked) begin
+          assert (stored({s[IW-1:0], 1'b0}) == copy0_q[s]);
+          if (!(beat1_due_q && newest_q == s)) assert (stored({s[IW-1:0], 1'b1}) == copy1_q[s]);
         end
       end
     end
-  endgenerate
+  end
 
   // Reach a flit taken twice, once in a pass that a NAK restarted
   reg nak_seen_q;
