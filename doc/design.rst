@@ -179,6 +179,11 @@ next stage decodes slot 0, checks the sequence number, merges the credit
 fields of slot 0 and of a credit flit into 16 lanes, and registers every
 result, three cycles after beat 1. The unpacker follows in two more stages per
 beat and gives each slot its VC, its pool and the start and end of its message.
+The first stage judges every slot of the beat and works out the length and
+strobe counts that the beat's last message carries into the next beat. The
+counts are registered without the check that the message's slots fit, and the
+second stage applies that check when it updates the carried message, which
+keeps the count arithmetic off the slot checks.
 
 Receive buffer
 --------------
@@ -188,7 +193,9 @@ flits until a consumer reads them. Each VC keeps a linked list of 8-slot rows.
 Incoming slots are first gathered in a tail row per VC, held in flops. A full
 row moves to an 8-entry row-write queue and from there to one of four
 single-port banks of 256 rows of 1,024 bits. Each bank keeps its own free list
-and the successor pointers of its own rows. The bank inputs (enable, write,
+and the successor pointers of its own rows. The bank grants, the row writes,
+the free lists and the banks are placed in ``tbl_rxbuf_bank``, while the lists
+of each VC and their successor pointers stay in ``tbl_rxbuf``. The bank inputs (enable, write,
 address and write row) are registered, so a bank runs the access it was
 granted one cycle later, and the row it reads goes to the consumers straight
 from the bank outputs. Each VC keeps its head row and the row after it in
