@@ -690,23 +690,24 @@ Results
 
 These are the tasks that ``make formal`` runs. A bounded check starts from
 reset and covers every input sequence up to its depth in cycles. The times
-were measured with ``make formal`` on a shared 8-core machine under a load
-average of about 30.
+come from one run of ``make formal`` on a shared 8-core machine under a load
+average of about 25, which took 178 s in all. Each task has a time limit of
+5 or 10 minutes.
 
 =================  ========================================  =====================  ======================
 Task               Sizes                                     Method                 Result
 =================  ========================================  =====================  ======================
-``credit_loop``    2 VCs, 6-bit counters, 4-bit deltas,      bounded, 7 cycles      pass, 67 s
+``credit_loop``    2 VCs, 6-bit counters, 4-bit deltas,      bounded, 7 cycles      pass, 178 s
 ``bmc``            a channel of 2 flits
 ``credit_loop``    as above                                  cover, 16 cycles       both reached, the last
-``cover``                                                                           in cycle 12, 40 s
-``rxbuf_free``     32 rows                                   k-induction, depth 2   pass, 6 s
+``cover``                                                                           in cycle 12, 38 s
+``rxbuf_free``     32 rows                                   k-induction, depth 2   pass, 21 s
 ``prove``
-``rxbuf_free``     as above                                  cover, 12 cycles       reached in cycle 3
+``rxbuf_free``     as above                                  cover, 12 cycles       reached in cycle 3, 3 s
 ``cover``
-``replay``         6-bit sequence numbers, 4-bit beats       k-induction, depth 8   pass, 59 s
+``replay``         6-bit sequence numbers, 4-bit beats       k-induction, depth 8   pass, 78 s
 ``prove``
-``replay``         as above                                  cover, 24 cycles       reached in cycle 13
+``replay``         as above                                  cover, 24 cycles       reached in cycle 13, 3 s
 ``cover``
 =================  ========================================  =====================  ======================
 
