@@ -105,7 +105,7 @@ module tbl_replay_fv #(
     if (beat1_due_q) copy1_q[newest_q] <= store_data;
   end
 
-  // Sequence expected on the next take, restarted with the replay
+  // Window of unacked flits, and the place of the flit on offer in it
   wire [SEQ_W-1:0] unacked = u_rp.rp_next_q - u_rp.rp_oldest_q;
   wire [SEQ_W-1:0] offset = replay_seq - u_rp.rp_oldest_q;
 
