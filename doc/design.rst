@@ -22,8 +22,8 @@ Module                     Contents
 ``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
 ``tbl_rx_unpack``          slot VCs and message boundaries across flits
 ``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_gather``,
-                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_free``, ``tbl_rxbuf_rsp``,
-                           ``tbl_rxbuf_occ``)
+                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_bank`` with ``tbl_rxbuf_free``,
+                           ``tbl_rxbuf_rsp``, ``tbl_rxbuf_occ``)
 ``tbl_credit_ret``         freed and reported counts, batching, credit and sync flits
 ``tbl_credit_trk``         consumed and returned counts at the sender
 ``tbl_link_ctrl``          initialization, quiet period, epochs, peer reset
@@ -38,6 +38,24 @@ Module                     Contents
 ``tbl_ram_2p``             two-port RAM wrapper over the ASAP7 register file macros
 ``tbl_crc32_step``         CRC-32 of one beat, each bit a parity over a constant mask
 =========================  ==============================================================
+
+The credit tracker, the credit return unit, the pool occupancy unit, the free
+lists and the replay buffer take their sizes as parameters, whose defaults
+come from the shared definitions in ``rtl/include/tbl_defs.vh``. Only the
+formal harnesses set other values:
+
+======================  ===========================================================
+Unit                    Parameters
+======================  ===========================================================
+``tbl_credit_trk``      ``NUM_VC``, ``CNT_W``, ``DELTA_W``
+``tbl_credit_ret``      ``NCONS``, ``NUM_VC``, ``CNT_W``, ``DELTA_W``
+``tbl_rxbuf_occ``       ``NCONS``, ``NUM_VC``, ``CNT_W``, ``RES_SLOTS``, ``SHARED_SLOTS``
+``tbl_rxbuf_free``      ``DEPTH``
+``tbl_replay``          ``SEQ_W``, ``BEAT_W``
+======================  ===========================================================
+
+The VC fields of the ports stay 3 bits wide, and a unit built for fewer VCs
+reads only their low bits.
 
 Transmit path
 -------------
@@ -162,6 +180,11 @@ next stage decodes slot 0, checks the sequence number, merges the credit
 fields of slot 0 and of a credit flit into 16 lanes, and registers every
 result, three cycles after beat 1. The unpacker follows in two more stages per
 beat and gives each slot its VC, its pool and the start and end of its message.
+The first stage judges every slot of the beat and works out the length and
+strobe counts that the beat's last message carries into the next beat. The
+counts are registered without the check that the message's slots fit, and the
+second stage applies that check when it updates the carried message, which
+keeps the count arithmetic off the slot checks.
 
 Receive buffer
 --------------
@@ -171,7 +194,9 @@ flits until a consumer reads them. Each VC keeps a linked list of 8-slot rows.
 Incoming slots are first gathered in a tail row per VC, held in flops. A full
 row moves to an 8-entry row-write queue and from there to one of four
 single-port banks of 256 rows of 1,024 bits. Each bank keeps its own free list
-and the successor pointers of its own rows. The bank inputs (enable, write,
+and the successor pointers of its own rows. The bank grants, the row writes,
+the free lists and the banks are placed in ``tbl_rxbuf_bank``, while the lists
+of each VC and their successor pointers stay in ``tbl_rxbuf``. The bank inputs (enable, write,
 address and write row) are registered, so a bank runs the access it was
 granted one cycle later, and the row it reads goes to the consumers straight
 from the bank outputs. Each VC keeps its head row and the row after it in
