@@ -564,11 +564,16 @@ dropped with its source queue, and its transactions are retired without being
 sent, as an open message is.
 
 The receiver charges each message to the pool in its own header, so every
-header of a group must carry the pool of the grant. The source queue marks the
-headers of a group a cycle after each row is accepted, from the length fields
-of the row, by walking from the first header (at most four per row, because a
-read response has at least one data slot). The aligner writes the pool bit
-into every slot marked as a header, in every row it fetches.
+header of a group must carry the pool of the grant. The emitter places every
+header itself, so it marks each header slot of the row it sends (``src_hdr``,
+one bit per slot). A write row marks every slot, and a read row marks slot 0
+when a response starts there and the slot of the next response when one is
+placed behind the current one. The source queue keeps the marks as slot kinds,
+written a cycle after the row is accepted, and takes slot 0 of the first row
+of every entry as a header whether it is marked or not. The outbound bridge and
+the switch ingress put one message in each entry, so their marks are tied low.
+The aligner writes the pool bit into every slot marked as a header, in every
+row it fetches.
 
 The list pick is made a cycle ahead of the take. The list taken in the same
 cycle stays a candidate only when it has a second completed transaction. The

@@ -23,6 +23,7 @@ module tbl_axi_in (
     input wire [3:0] ib_src_ready,
     output wire [4095:0] ib_src_row,
     output wire [15:0] ib_src_nslots,
+    output wire [31:0] ib_src_hdr,
     output wire [3:0] ib_src_eom,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
@@ -523,6 +524,7 @@ module tbl_axi_in (
       .ib_src_ready (ib_src_ready),
       .ib_src_row   (ib_src_row),
       .ib_src_nslots(ib_src_nslots),
+      .ib_src_hdr   (ib_src_hdr),
       .ib_src_eom   (ib_src_eom)
   );
 

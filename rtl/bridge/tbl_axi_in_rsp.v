@@ -32,6 +32,7 @@ module tbl_axi_in_rsp (
     input wire [3:0] ib_src_ready,
     output wire [4095:0] ib_src_row,
     output wire [15:0] ib_src_nslots,
+    output wire [31:0] ib_src_hdr,
     output wire [3:0] ib_src_eom
 );
 
@@ -206,7 +207,7 @@ module tbl_axi_in_rsp (
       reg [7:0] cu_txn_q;
       reg [1:0] cu_resp_q;
       reg [7:0] cu_sec_q;
-      reg [3:0] cu_msg_q;
+      reg [4:0] cu_left_q;
       reg [3:0] cu_pos_q;
       reg [4:0] cu_off_q;
       reg [1:0] cu_image_q;
@@ -230,13 +231,13 @@ module tbl_axi_in_rsp (
 
       wire cu_read = cu_desc_q[D_READ];
       wire cu_two = cu_desc_q[D_TWO];
-      wire [4:0] cu_nmsg = cu_desc_q[D_NMSG+:5];
-      wire [14:0] cu_msg = cu_desc_q[D_MSGS+MSG_W*cu_msg_q+:15];
+      // The message list of the descriptor shifts as messages are sent, so the current
+      // message is always the first and the count left is kept beside it
+      wire [14:0] cu_msg = cu_desc_q[D_MSGS+:15];
       wire [4:0] cu_ext = cu_msg[4:0];
       wire [9:0] cu_tag = cu_msg[14:5];
-      wire cu_last_msg = cu_read ? ({1'b0, cu_msg_q} + 5'd1 >= cu_nmsg) :
-          ({1'b0, cu_msg_q} + 5'd8 >= cu_nmsg);
-      wire [4:0] cu_wr_left = cu_nmsg - {1'b0, cu_msg_q};
+      wire cu_last_msg = cu_read ? (cu_left_q <= 5'd1) : (cu_left_q <= 5'd8);
+      wire [4:0] cu_wr_left = cu_left_q;
 
       // Send the rest of the current read response, up to a full row
       wire [5:0] cu_left = 6'd1 + {1'b0, cu_ext} - {1'b0, cu_off_q};
@@ -294,12 +295,10 @@ module tbl_axi_in_rsp (
       wire lh_ready = (lq_cnt_q != 2'd0) && !lq_stale_q[lq_rd_q] && lh_desc[D_READ] &&
           !(lq_fresh_q && (lq_fresh_at_q == lq_rd_q));
       wire nr_same = !cu_last_msg;
-      wire [3:0] nr_idx = cu_msg_q + 4'd1;
       wire [39:0] nr_blk = nr_same ? cu_desc_q[D_BLK+:40] : lh_desc[D_BLK+:40];
       wire [7:0] nr_die = nr_same ? cu_desc_q[D_DIE+:8] : lh_desc[D_DIE+:8];
       wire [1:0] nr_port = nr_same ? cu_desc_q[D_PORT+:2] : lh_desc[D_PORT+:2];
-      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W*nr_idx+:MSG_W] :
-          lh_desc[D_MSGS+:MSG_W];
+      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W+:MSG_W] : lh_desc[D_MSGS+:MSG_W];
       wire [1:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
       wire [1:0] nr_image = nr_same ? cu_image_q : lq_image_q[lq_rd_q];
       wire [4:0] nr_ext = nr_msg[4:0];
@@ -308,7 +307,7 @@ module tbl_axi_in_rsp (
       wire [3:0] nr_room = 4'd8 - cu_n;
       wire nr_ends = nr_total <= {2'b00, nr_room};
       wire [3:0] nr_n = nr_ends ? nr_total[3:0] : nr_room;
-      wire nr_last = nr_same ? ({1'b0, cu_msg_q} + 5'd2 >= cu_nmsg) : (lh_desc[D_NMSG+:5] == 5'd1);
+      wire nr_last = nr_same ? (cu_left_q <= 5'd2) : (lh_desc[D_NMSG+:5] == 5'd1);
 
       // Start the next response in the free slots of the row when the message group
       // stays within the largest message. A row ends at most one transaction, because
@@ -382,7 +381,7 @@ module tbl_axi_in_rsp (
       wire [1023:0] wr_row;
       genvar gk;
       for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
-        wire [13:0] wr_msg = cu_desc_q[D_MSGS+MSG_W*(8*cu_msg_q[3]+gk)+5+:14];
+        wire [13:0] wr_msg = cu_desc_q[D_MSGS+MSG_W*gk+5+:14];
         assign wr_row[128*gk+:128] = ({1'b0, gk[3:0]} >= cu_wr_left) ? 128'd0 : {
           32'd0,
           cu_desc_q[D_BLK+:40],
@@ -408,6 +407,10 @@ module tbl_axi_in_rsp (
       assign ib_src_nslots[4*gc+:4] = !cu_read ? ((cu_wr_left > 5'd8) ? 4'd8 : cu_wr_left[3:0]) :
           rd_n;
       assign ib_src_eom[gc] = !cu_read || rd_eom;
+
+      // Mark the headers placed in the row
+      wire [7:0] rd_hdr = {7'd0, cu_off_q == 5'd0} | ({7'd0, rd_next} << cu_n);
+      assign ib_src_hdr[8*gc+:8] = cu_read ? rd_hdr : 8'hff;
 
       // Read ahead while the queue has room for every descriptor in flight
       wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
@@ -516,7 +519,7 @@ module tbl_axi_in_rsp (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cu_state_q  <= EM_IDLE;
-          cu_msg_q    <= 4'd0;
+          cu_left_q   <= 5'd0;
           cu_pos_q    <= 4'd0;
           cu_off_q    <= 5'd0;
           cu_image_q  <= 2'd0;
@@ -540,14 +543,14 @@ module tbl_axi_in_rsp (
 
           if (em_join) begin
             // Carry on with the response begun in the row just sent
-            cu_msg_q   <= nr_ends ? 4'd1 : 4'd0;
+            cu_left_q  <= lh_desc[D_NMSG+:5] - {4'd0, nr_ends};
             cu_pos_q   <= nr_ends ? nr_pos + nr_ext[3:0] : nr_pos;
             cu_off_q   <= nr_ends ? 5'd0 : {1'b0, nr_n};
             cu_image_q <= lq_image_q[lq_rd_q];
             cu_state_q <= EM_EMIT;
           end else if (em_take_next) begin
-            cu_msg_q   <= 4'd0;
-            cu_pos_q   <= lq_desc_q[lq_rd_q][D_START+:4];
+            cu_left_q  <= lh_desc[D_NMSG+:5];
+            cu_pos_q   <= lh_desc[D_START+:4];
             cu_off_q   <= 5'd0;
             cu_image_q <= lq_image_q[lq_rd_q];
             cu_state_q <= (lq_stale_q[lq_rd_q] || lc_flush) ? EM_DONE : EM_EMIT;
@@ -557,28 +560,42 @@ module tbl_axi_in_rsp (
             if (lc_flush) begin
               cu_state_q <= EM_DONE;
             end else if (em_fire && !cu_read) begin
-              cu_msg_q <= cu_msg_q + 4'd8;
+              cu_left_q <= cu_left_q - 5'd8;
             end else if (em_fire && !cu_ends) begin
               cu_off_q <= cu_off_q + 5'd8;
             end else if (em_fire && rd_next && nr_ends) begin
-              cu_msg_q <= cu_msg_q + 4'd2;
-              cu_pos_q <= nr_pos + nr_ext[3:0];
-              cu_off_q <= 5'd0;
+              cu_left_q <= cu_left_q - 5'd2;
+              cu_pos_q  <= nr_pos + nr_ext[3:0];
+              cu_off_q  <= 5'd0;
             end else if (em_fire) begin
-              cu_msg_q <= nr_idx;
-              cu_pos_q <= nr_pos;
-              cu_off_q <= rd_next ? {1'b0, nr_n} : 5'd0;
+              cu_left_q <= cu_left_q - 5'd1;
+              cu_pos_q  <= nr_pos;
+              cu_off_q  <= rd_next ? {1'b0, nr_n} : 5'd0;
             end
           end
         end
       end
 
+      // Shift the message list by the messages each row finishes
+      wire cu_advance = em_fire && !em_done && (cu_state_q == EM_EMIT);
+      wire [1:0] cu_step = !cu_read ? 2'd3 : !cu_ends ? 2'd0 : (rd_next && nr_ends) ? 2'd2 : 2'd1;
+      wire [D_TWO-1:0] cu_msgs = cu_desc_q[D_MSGS+:D_TWO];
+      wire [D_TWO-1:0] lh_msgs = lh_desc[D_MSGS+:D_TWO];
+
       always @(posedge clk) begin
         if (em_take_next) begin
           cu_txn_q  <= lq_txn_q[lq_rd_q];
-          cu_desc_q <= lq_desc_q[lq_rd_q];
+          cu_desc_q <= lh_desc;
           cu_resp_q <= lq_resp_q[lq_rd_q];
           cu_sec_q  <= lq_sec_q[lq_rd_q];
+          if (em_join && nr_ends) cu_desc_q[D_MSGS+:D_TWO] <= lh_msgs >> MSG_W;
+        end else if (cu_advance) begin
+          case (cu_step)
+            2'd1: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> MSG_W;
+            2'd2: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (2 * MSG_W);
+            2'd3: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (8 * MSG_W);
+            default: ;
+          endcase
         end
       end
 

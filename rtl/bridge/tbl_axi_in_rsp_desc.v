@@ -37,38 +37,50 @@ module tbl_axi_in_rsp_desc (
   // stays a candidate only with a second transaction waiting, and a class counts the
   // descriptors of this take and of the load landing now against its room.
   // Prefer lists whose head descriptor sits in another bank than the next write, which
-  // takes the index after the head when a closed burst is waiting
-  wire [1:0] dw_bank_ahead = dw_pend ? dw_bank_after : dw_bank;
-
+  // takes the index after the head when a closed burst is waiting. Both preferences are
+  // searched, and the late pending flag only selects between them.
   reg [31:0] ld_cand;
-  reg [31:0] ld_pref;
+  reg [31:0] ld_pref_now;
+  reg [31:0] ld_pref_after;
   reg ld_pick_valid;
-  reg ld_pref_valid;
+  reg ld_now_valid;
+  reg ld_after_valid;
+  reg [4:0] ld_any_pick;
+  reg [4:0] ld_now_pick;
+  reg [4:0] ld_after_pick;
   reg [4:0] ld_pick;
-  reg [4:0] ld_pref_pick;
   integer l;
   always @* begin
     for (l = 0; l < 32; l = l + 1) begin
       ld_cand[l] = pf_room[l%NCLS] &&
           ((pk_valid_q && (pk_list_q == l[4:0])) ? ls_ready2[l] : ls_ready[l]);
-      ld_pref[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
-          (ls_bank[2*l+:2] != dw_bank_ahead);
+      ld_pref_now[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
+          (ls_bank[2*l+:2] != dw_bank);
+      ld_pref_after[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
+          (ls_bank[2*l+:2] != dw_bank_after);
     end
     ld_pick_valid = 1'b0;
-    ld_pref_valid = 1'b0;
-    ld_pick = ld_ptr_q;
-    ld_pref_pick = ld_ptr_q;
+    ld_now_valid = 1'b0;
+    ld_after_valid = 1'b0;
+    ld_any_pick = ld_ptr_q;
+    ld_now_pick = ld_ptr_q;
+    ld_after_pick = ld_ptr_q;
     for (l = 31; l >= 0; l = l - 1) begin
       if (ld_cand[ld_ptr_q+l[4:0]]) begin
         ld_pick_valid = 1'b1;
-        ld_pick = ld_ptr_q + l[4:0];
+        ld_any_pick   = ld_ptr_q + l[4:0];
       end
-      if (ld_pref[ld_ptr_q+l[4:0]]) begin
-        ld_pref_valid = 1'b1;
-        ld_pref_pick  = ld_ptr_q + l[4:0];
+      if (ld_pref_now[ld_ptr_q+l[4:0]]) begin
+        ld_now_valid = 1'b1;
+        ld_now_pick  = ld_ptr_q + l[4:0];
+      end
+      if (ld_pref_after[ld_ptr_q+l[4:0]]) begin
+        ld_after_valid = 1'b1;
+        ld_after_pick  = ld_ptr_q + l[4:0];
       end
     end
-    if (ld_pref_valid) ld_pick = ld_pref_pick;
+    if (dw_pend) ld_pick = ld_after_valid ? ld_after_pick : ld_any_pick;
+    else ld_pick = ld_now_valid ? ld_now_pick : ld_any_pick;
   end
 
   // Skip the take when a closed burst may write the descriptor bank it reads

@@ -27,6 +27,7 @@ module tbl_link #(
     output wire [NSRC-1:0] src_ready,
     input wire [NSRC*1024-1:0] src_row,
     input wire [NSRC*4-1:0] src_nslots,
+    input wire [NSRC*8-1:0] src_hdr,
     input wire [NSRC-1:0] src_eom,
 
     // Receive buffer consumers
@@ -311,6 +312,7 @@ module tbl_link #(
       .src_ready      (src_ready),
       .src_row        (src_row),
       .src_nslots     (src_nslots),
+      .src_hdr        (src_hdr),
       .src_eom        (src_eom),
       .cfg_vc_weight  (cfg_vc_weight),
       .cfg_port_weight(cfg_port_weight),

@@ -14,6 +14,7 @@ module tbl_tx_srcq #(
     output wire wr_ready,
     input wire [1023:0] wr_row,
     input wire [3:0] wr_nslots,
+    input wire [7:0] wr_hdr,
     input wire wr_eom,
 
     // Staged row for the row store
@@ -128,77 +129,35 @@ module tbl_tx_srcq #(
   wire [4:0] cur_slots = (first_row ? 5'd0 : msg_slots_q) + {1'b0, wr_nslots};
   wire [4:0] cur_charge = cur_rd_req ? cur_rlen + 5'd1 : cur_slots;
 
-  // Mark slot kinds of the incoming row. A row of write responses holds one header-only
-  // message in each slot. Rows of read responses are marked a cycle later, below.
+  // Mark slot kinds of the incoming row. The source marks every slot that holds a
+  // header, and slot 0 of a first row is a header whether marked or not, so a
+  // source of one message per entry can tie its marks low.
   reg [15:0] wr_kinds;
   integer k;
   always @(*) begin
     for (k = 0; k < TBL_BEAT_SLOTS; k = k + 1) begin
       if (k >= wr_nslots) wr_kinds[2*k+:2] = TBL_SK_EMPTY;
-      else if (first_row && (k == 0 || hdr_op == TBL_OP_WR_RSP)) wr_kinds[2*k+:2] = TBL_SK_HDR;
+      else if (wr_hdr[k] || (first_row && k == 0)) wr_kinds[2*k+:2] = TBL_SK_HDR;
       else if (first_row && k <= cur_nstrb) wr_kinds[2*k+:2] = TBL_SK_STRB;
       else wr_kinds[2*k+:2] = TBL_SK_DATA;
     end
   end
 
-  // Register the length field of every slot of an accepted row, so the headers of a
-  // message group are found from flops
+  // Register the kinds of an accepted row
   reg kd_valid_q;
-  reg kd_group_q;
-  reg kd_first_q;
   reg [PTR_W-1:0] kd_slot_q;
-  reg [3:0] kd_nslots_q;
   reg [15:0] kd_kinds_q;
-  reg [39:0] kd_len_q;
-  reg [5:0] kd_carry_q;
-  reg msg_group_q;
-  wire cur_group = first_row ? (hdr_op == TBL_OP_RD_RSP) : msg_group_q;
 
-  integer kl;
   always @(posedge clk) begin
     if (wr_fire) begin
-      kd_slot_q   <= wr_slot_q;
-      kd_nslots_q <= wr_nslots;
-      kd_kinds_q  <= wr_kinds;
-      kd_group_q  <= cur_group;
-      kd_first_q  <= first_row;
-      for (kl = 0; kl < TBL_BEAT_SLOTS; kl = kl + 1)
-      kd_len_q[5*kl+:5] <= wr_row[TBL_SLOT_W*kl+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
-    end
-  end
-
-  // Walk the headers of a row of read responses. Several responses may share one
-  // message group, and every response has at least one data slot, so a row holds
-  // at most four headers.
-  reg [15:0] kd_kinds;
-  reg [5:0] kd_at;
-  reg [4:0] kd_len;
-  integer kw;
-  always @(*) begin
-    kd_kinds = kd_kinds_q;
-    kd_at = kd_first_q ? 6'd0 : kd_carry_q;
-    kd_len = 5'd0;
-    if (kd_group_q) begin
-      for (kw = 0; kw < TBL_BEAT_SLOTS; kw = kw + 1)
-      kd_kinds[2*kw+:2] = (kw < kd_nslots_q) ? TBL_SK_DATA : TBL_SK_EMPTY;
-      for (kw = 0; kw < TBL_BEAT_SLOTS / 2; kw = kw + 1) begin
-        if (kd_at < {2'b00, kd_nslots_q}) begin
-          kd_kinds[2*kd_at[2:0]+:2] = TBL_SK_HDR;
-          kd_len = kd_len_q[5*kd_at[2:0]+:5];
-          kd_at = kd_at + 6'd1 + {1'b0, kd_len};
-        end
-      end
+      kd_slot_q  <= wr_slot_q;
+      kd_kinds_q <= wr_kinds;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kd_valid_q <= 1'b0;
-      kd_carry_q <= 6'd0;
-    end else begin
-      kd_valid_q <= wr_fire;
-      if (kd_valid_q) kd_carry_q <= kd_at - 6'd8;
-    end
+    if (!rst_n) kd_valid_q <= 1'b0;
+    else kd_valid_q <= wr_fire;
   end
 
   // Keep the kinds beside the row pointers, since the aligner needs them a stage
@@ -207,7 +166,7 @@ module tbl_tx_srcq #(
   integer ke;
   always @(posedge clk) begin
     for (ke = 0; ke < DEPTH; ke = ke + 1)
-    if (kd_valid_q && kd_slot_q == ke[PTR_W-1:0]) kinds_mem[ke] <= kd_kinds;
+    if (kd_valid_q && kd_slot_q == ke[PTR_W-1:0]) kinds_mem[ke] <= kd_kinds_q;
   end
 
   // Track the message being written
@@ -219,7 +178,6 @@ module tbl_tx_srcq #(
       msg_rd_req_q <= 1'b0;
       msg_rlen_q <= 5'd0;
       msg_nstrb_q <= 2'd0;
-      msg_group_q <= 1'b0;
     end else if (flush) begin
       in_msg_q <= keep_open;
     end else if (wr_fire) begin
@@ -229,7 +187,6 @@ module tbl_tx_srcq #(
       msg_rd_req_q <= cur_rd_req;
       msg_rlen_q <= cur_rlen;
       msg_nstrb_q <= cur_nstrb;
-      msg_group_q <= cur_group;
     end
   end
 

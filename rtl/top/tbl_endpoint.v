@@ -153,6 +153,7 @@ module tbl_endpoint (
   wire [NSRC-1:0] src_ready;
   wire [NSRC*1024-1:0] src_row;
   wire [NSRC*4-1:0] src_nslots;
+  wire [NSRC*8-1:0] src_hdr;
   wire [NSRC-1:0] src_eom;
 
   // Consumers, group 0 inbound bridge, group 1 outbound bridge
@@ -189,6 +190,7 @@ module tbl_endpoint (
       .src_ready         (src_ready),
       .src_row           (src_row),
       .src_nslots        (src_nslots),
+      .src_hdr           (src_hdr),
       .src_eom           (src_eom),
       .rb_vc_avail       (rb_vc_avail),
       .cn_req_valid      (cn_req_valid),
@@ -287,6 +289,9 @@ module tbl_endpoint (
       .cn_free_cnt  (cn_free_cnt[9:5])
   );
 
+  // Mark no headers for the outbound bridge, which puts one message in each entry
+  assign src_hdr[127:0] = 128'd0;
+
   tbl_axi_in u_axi_in (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -310,6 +315,7 @@ module tbl_endpoint (
       .ib_src_ready   (src_ready[19:16]),
       .ib_src_row     (src_row[20*1024-1:16*1024]),
       .ib_src_nslots  (src_nslots[79:64]),
+      .ib_src_hdr     (src_hdr[159:128]),
       .ib_src_eom     (src_eom[19:16]),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),

@@ -98,6 +98,9 @@ module tbl_switch_port (
   wire [7:0] unused_die_id = cfg_die_id;
   wire [7:0] unused_sop = sw_tx_sop;
 
+  // Mark no headers, since the ingress puts one message in each entry
+  wire [63:0] src_hdr = 64'd0;
+
   // Each egress stream serves one VC and needs no VC from the response
   wire [NCONS*3-1:0] unused_rsp_vc = rb_rsp_vc;
 
@@ -126,6 +129,7 @@ module tbl_switch_port (
       .src_ready         (sw_tx_ready),
       .src_row           (sw_tx_data),
       .src_nslots        (sw_tx_nslots),
+      .src_hdr           (src_hdr),
       .src_eom           (sw_tx_eop),
       .rb_vc_avail       (rb_vc_avail),
       .cn_req_valid      (cn_req_valid),

@@ -34,6 +34,7 @@ module tb_axi_in;
   logic [3:0] ib_src_ready = '0;
   logic [4095:0] ib_src_row;
   logic [15:0] ib_src_nslots;
+  logic [31:0] ib_src_hdr;
   logic [3:0] ib_src_eom;
   logic m_axi_awvalid;
   logic m_axi_awready = 1'b0;
@@ -733,6 +734,42 @@ module tb_axi_in;
   end
 
   // ---------------------------------------------------------------------------
+  // Header marks of response rows
+  // ---------------------------------------------------------------------------
+
+  // Walk the lengths of every group and compare each slot with its mark
+  int hm_left[4];
+  longint hm_rows;
+
+  always @(posedge clk) begin
+    if (!rst_n || lc_flush) begin
+      for (int c = 0; c < 4; c++) hm_left[c] = 0;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (ib_src_valid[c] && ib_src_ready[c]) begin
+          hm_rows++;
+          for (int k = 0; k < int'(ib_src_nslots[4*c+:4]); k++) begin
+            bit [127:0] slot;
+            bit is_hdr;
+            slot   = ib_src_row[1024*c+128*k+:128];
+            is_hdr = (hm_left[c] == 0);
+            check(
+                ib_src_hdr[8*c+k] == is_hdr, $sformatf(
+                "class %0d: slot %0d header mark %0d, expected %0d", c, k, ib_src_hdr[8*c+k], is_hdr
+                ));
+            if (is_hdr) hm_left[c] = (slot[1:0] == 2'd2) ? int'(slot[10:6]) : 0;
+            else hm_left[c]--;
+          end
+          if (ib_src_eom[c]) begin
+            check(hm_left[c] == 0, $sformatf("class %0d: group ends inside a response", c));
+            hm_left[c] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------------
 
@@ -1278,6 +1315,8 @@ module tb_axi_in;
              cv_write2, cv_read2, n_aw + n_ar);
     $display("tb_axi_in: covered %0d write responses sharing a row", n_multi_rsp);
     $display("tb_axi_in: covered %0d read responses sharing a message group", n_group_rd);
+    $display("tb_axi_in: header marks checked on %0d response rows", hm_rows);
+    check(hm_rows > 0, "no response row reached the header mark check");
     check(
         cv_partial2 > 0 && cv_read16 > 0 && cv_err > 0 && cv_write2 > 0 && cv_read2 > 0 &&
           n_multi_rsp > 0,

@@ -106,6 +106,7 @@ module tb_tx_packer;
       .src_ready      (src_ready),
       .src_row        (src_row),
       .src_nslots     (src_nslots),
+      .src_hdr        ('0),
       .src_eom        (src_eom),
       .cfg_vc_weight  (cfg_vc_weight),
       .cfg_port_weight(cfg_port_weight),
