@@ -45,6 +45,7 @@ rtl/bridge/tbl_axi_in_txn.v
 rtl/bridge/tbl_axi_in_rsp.v
 rtl/bridge/tbl_axi_in_rsp_desc.v
 rtl/bridge/tbl_axi_in_rsp_stage.v
+rtl/bridge/tbl_axi_in_rsp_row.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v

@@ -256,39 +256,6 @@ module tbl_axi_in_rsp (
       wire [1:0] nx_left = nx_need_q & ~em_gnt[2*gc+:2];
       wire nx_move = nx_valid_q && nx_room && (nx_stale_q || (nx_left == 2'd0));
 
-      // Build the header
-      wire [127:0] hdr = {
-        32'd0,
-        cu_desc_q[D_BLK+:40],
-        cu_pos_q,
-        4'd0,
-        1'b0,
-        5'd0,
-        cu_resp_q,
-        cu_desc_q[D_DIE+:8],
-        cfg_die_id,
-        cu_tag,
-        cu_desc_q[D_PORT+:2],
-        1'b0,
-        cu_read ? cu_ext : 5'd0,
-        1'b0,
-        1'b1,
-        gc[1:0],
-        cu_read ? TBL_OP_RD_RSP : TBL_OP_WR_RSP
-      };
-
-      // Shift by whole slots, keeping only the slots that can still reach the row
-      wire [2047:0] img_cur = (cu_image_q == 2'd2) ? img_q[4096+:2048] :
-          (cu_image_q == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
-      wire [2175:0] img_ext = {img_cur, 128'd0};
-      wire [4:0] row_shift = {1'b0, cu_pos_q} + cu_off_q;
-      wire [17*128-1:0] sh16 = row_shift[4] ? {{16{128'd0}}, img_ext[16*128+:128]} : img_ext;
-      wire [15*128-1:0] sh8 = row_shift[3] ? {{6{128'd0}}, sh16[8*128+:9*128]} : sh16[0+:15*128];
-      wire [11*128-1:0] sh4 = row_shift[2] ? sh8[4*128+:11*128] : sh8[0+:11*128];
-      wire [9*128-1:0] sh2 = row_shift[1] ? sh4[2*128+:9*128] : sh4[0+:9*128];
-      wire [8*128-1:0] sh1 = row_shift[0] ? sh2[1*128+:8*128] : sh2[0+:8*128];
-      wire [1023:0] row = (cu_off_q == 5'd0) ? {sh1[1023:128], hdr} : sh1;
-
       // Find the next read response, in this transaction or, after its last one, at the
       // head of the landed queue once its beats are in the image
       wire [DESC_W-1:0] lh_desc = lq_desc_q[lq_rd_q];
@@ -324,46 +291,6 @@ module tbl_axi_in_rsp (
       wire rd_eom = cu_ends && !(rd_next && !nr_ends);
       wire rd_ends = cu_ends && (cu_last_msg || (rd_next && nr_same && nr_ends && nr_last));
 
-      wire [127:0] nr_hdr = {
-        32'd0,
-        nr_blk,
-        nr_pos,
-        4'd0,
-        1'b0,
-        5'd0,
-        nr_resp,
-        nr_die,
-        cfg_die_id,
-        nr_msg[14:5],
-        nr_port,
-        1'b0,
-        nr_ext,
-        1'b0,
-        1'b1,
-        gc[1:0],
-        TBL_OP_RD_RSP
-      };
-
-      // Align the next response's data at slot 1, then place it behind the current one
-      wire [2047:0] img_next = (nr_image == 2'd2) ? img_q[4096+:2048] :
-          (nr_image == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
-      wire [2175:0] nx_ext = {img_next, 128'd0};
-      wire [15*128-1:0] nx8 = nr_pos[3] ? {{6{128'd0}}, nx_ext[8*128+:9*128]} : nx_ext[0+:15*128];
-      wire [11*128-1:0] nx4 = nr_pos[2] ? nx8[4*128+:11*128] : nx8[0+:11*128];
-      wire [9*128-1:0] nx2 = nr_pos[1] ? nx4[2*128+:9*128] : nx4[0+:9*128];
-      wire [8*128-1:0] nx1 = nr_pos[0] ? nx2[1*128+:8*128] : nx2[0+:8*128];
-      wire [1023:0] nx_row = nx1 << (128 * cu_n);
-
-      reg [1023:0] rd_row;
-      integer rs;
-      always @* begin
-        for (rs = 0; rs < 8; rs = rs + 1) begin
-          if (!rd_next || (rs < cu_n)) rd_row[128*rs+:128] = row[128*rs+:128];
-          else if (rs[3:0] == cu_n) rd_row[128*rs+:128] = nr_hdr;
-          else rd_row[128*rs+:128] = nx_row[128*rs+:128];
-        end
-      end
-
       // Let the last row go while the previous retire leaves this cycle
       wire em_ends = cu_read ? rd_ends : cu_last_msg;
       wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
@@ -377,40 +304,47 @@ module tbl_axi_in_rsp (
       wire em_take_next = (lq_cnt_q != 2'd0) && ((cu_state_q == EM_IDLE) || em_done);
 
       assign ib_src_valid[gc] = em_valid;
-      // Answer up to eight writes of a burst in one row, a header slot each
-      wire [1023:0] wr_row;
-      genvar gk;
-      for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
-        wire [13:0] wr_msg = cu_desc_q[D_MSGS+MSG_W*gk+5+:14];
-        assign wr_row[128*gk+:128] = ({1'b0, gk[3:0]} >= cu_wr_left) ? 128'd0 : {
-          32'd0,
-          cu_desc_q[D_BLK+:40],
-          wr_msg[13:10],
-          4'd0,
-          1'b0,
-          5'd0,
-          cu_resp_q,
-          cu_desc_q[D_DIE+:8],
-          cfg_die_id,
-          wr_msg[9:0],
-          cu_desc_q[D_PORT+:2],
-          1'b0,
-          5'd0,
-          1'b0,
-          1'b1,
-          gc[1:0],
-          TBL_OP_WR_RSP
-        };
-      end
-
-      assign ib_src_row[1024*gc+:1024] = cu_read ? rd_row : wr_row;
       assign ib_src_nslots[4*gc+:4] = !cu_read ? ((cu_wr_left > 5'd8) ? 4'd8 : cu_wr_left[3:0]) :
           rd_n;
       assign ib_src_eom[gc] = !cu_read || rd_eom;
 
-      // Mark the headers placed in the row
-      wire [7:0] rd_hdr = {7'd0, cu_off_q == 5'd0} | ({7'd0, rd_next} << cu_n);
-      assign ib_src_hdr[8*gc+:8] = cu_read ? rd_hdr : 8'hff;
+      // Build the row and mark its headers
+      wire [8*14-1:0] cu_wr_msgs;
+      genvar gk;
+      for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
+        assign cu_wr_msgs[14*gk+:14] = cu_desc_q[D_MSGS+MSG_W*gk+5+:14];
+      end
+
+      tbl_axi_in_rsp_row #(
+          .CLS(gc[1:0])
+      ) u_row (
+          .cfg_die_id(cfg_die_id),
+          .img       (img_q),
+          .cu_read   (cu_read),
+          .cu_image  (cu_image_q),
+          .cu_pos    (cu_pos_q),
+          .cu_off    (cu_off_q),
+          .cu_n      (cu_n),
+          .cu_blk    (cu_desc_q[D_BLK+:40]),
+          .cu_die    (cu_desc_q[D_DIE+:8]),
+          .cu_port   (cu_desc_q[D_PORT+:2]),
+          .cu_resp   (cu_resp_q),
+          .cu_ext    (cu_ext),
+          .cu_tag    (cu_tag),
+          .cu_wr_left(cu_wr_left),
+          .cu_wr_msgs(cu_wr_msgs),
+          .rd_next   (rd_next),
+          .nr_image  (nr_image),
+          .nr_pos    (nr_pos),
+          .nr_blk    (nr_blk),
+          .nr_die    (nr_die),
+          .nr_port   (nr_port),
+          .nr_resp   (nr_resp),
+          .nr_ext    (nr_ext),
+          .nr_tag    (nr_msg[14:5]),
+          .row       (ib_src_row[1024*gc+:1024]),
+          .row_hdr   (ib_src_hdr[8*gc+:8])
+      );
 
       // Read ahead while the queue has room for every descriptor in flight
       wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
