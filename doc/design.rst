@@ -534,9 +534,10 @@ entries is filled one cycle ahead. The read stage asks the staging banks for the
 transaction's beats, and a transaction leaves it in the cycle its last beat is
 granted. A two-entry queue then holds transactions whose beats are landing or
 have landed, and the send stage builds one source row per cycle from a
-2,048-bit image (``tbl_axi_in_rsp_row``). Three images per class are used in a ring, so the staging read
-of one transaction overlaps the sending of the one before. The read stage asks
-for beats only while an image is free, counted from flops.
+2,048-bit image (``tbl_axi_in_rsp_row``). Three images per class are used in a
+ring, so the staging read of one transaction overlaps the sending of the one
+before. The read stage asks for beats only while an image is free, counted
+from flops.
 
 A write transaction is answered with up to eight write responses in one row,
 one header in each slot. The descriptor keeps the start slot of every merged

@@ -222,7 +222,7 @@ Test                  What it checks
                       of order, FIXED, flush, a port holding RREADY low
 ``axi_out_drain``     response rows drained at one row per cycle
 ``axi_in``            merging within a 256-byte block, class limits, staging,
-                      responses, flush
+                      responses and the header mark of every response slot, flush
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================
