@@ -685,3 +685,54 @@ replaced by an arriving burst or a refill, so the heads stay in flops. The next
 pointers and free lists of the read queues are written at one entry and read at
 another in the same cycle, and each port's array is 2,048 bits.
 
+
+Proposed changes
+----------------
+
+The two changes below are drafts for review. Neither is built, and every
+figure and rule elsewhere on this page still describes the design as it is.
+
+Two rows per cycle into a source queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A source queue takes at most one row per cycle, and its stage drains at most
+one row per cycle into the row store. Both limits fall short of the link in two
+cases:
+
+- A response source sends one row per cycle, and a group of 19 slots or less
+  ends in a part row. One class of 128-byte reads then gets 62% and one class
+  of 256-byte reads 66% of the link (``axi_in``), where line rate needs 7.5
+  slots per cycle.
+- In the switch build a staged row waits while the fetch reads its bank or
+  another source wins the bank. The stage can never drain faster than it
+  fills, so a VC that stalls once stays behind, and its stage is full in about
+  30% of cycles. Under weights 1:1:2:4 the shares are then 14.70, 14.95, 29.69
+  and 40.65% (``sw_uc4_weights``).
+
+The change lets a source queue take two rows per cycle and lets the row store
+drain two staged rows of one source per cycle:
+
+- A response source gets a second row lane (``src_valid2``, ``src_row2``,
+  ``src_nslots2``, ``src_hdr2``). The second row is valid only with the first,
+  belongs to the same entry and follows it in slot order, so at most one entry
+  ends per cycle and at most one descriptor is written. The emitter fills the
+  second lane from the same image with a second shifter, so a group of three
+  rows leaves in two cycles: 9 slots per cycle for 128-byte reads and 8.5 for
+  256-byte reads.
+- The stage holds four rows. A source is ready while the stage and the slots
+  have room for two rows. The two oldest staged rows of a source sit in
+  consecutive banks, so each of them is a candidate of its own bank, and the
+  row store may take both in one cycle, in either order.
+- A staged row that is written stays in its stage entry until every older row
+  is written, so the slot order seen by the fetch does not change. A
+  descriptor is counted once its last row and every row before it are in the
+  row store, which may count two descriptors in one cycle.
+
+The cases a reviewer should work are a flush while the second of two staged
+rows is written but the first is not, a kept open message (``KEEP_OPEN_MSG``)
+across a flush with four staged rows, a two-row write into a queue with
+exactly two free slots, and a fetch of a row whose older neighbour is still
+staged. The targets are those of the requirements: each share within 3% under
+weights 1:1:2:4 over 100,000 cycles (``sw_uc4_weights``), and at least 90% of
+the return link for reads of one size (64, 128 and 256 B) from one port in one
+class at L = 200.
