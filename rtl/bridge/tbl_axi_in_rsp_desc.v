@@ -33,55 +33,60 @@ module tbl_axi_in_rsp_desc (
   reg [4:0] pk_list_q;
   reg [1:0] ld_bank_q;
 
+  // Lowest set bit at or above a start position, wrapping, as a one-hot vector
+  function automatic [31:0] first_from;
+    input [31:0] vec;
+    input [4:0] from;
+    reg [31:0] upper;
+    reg [31:0] pick;
+    reg [31:0] below;
+    integer d;
+    begin
+      upper = vec & ~((32'd1 << from) - 32'd1);
+      pick  = (|upper) ? upper : vec;
+      below = pick;
+      for (d = 1; d < 32; d = d * 2) below = below | (below << d);
+      first_from = pick & ~(below << 1);
+    end
+  endfunction
+
+  function automatic [4:0] index_of;
+    input [31:0] onehot;
+    integer i;
+    begin
+      index_of = 5'd0;
+      for (i = 0; i < 32; i = i + 1) if (onehot[i]) index_of = index_of | i[4:0];
+    end
+  endfunction
+
   // Pick a list a cycle ahead of its take, from flops alone. The list taken in this cycle
   // stays a candidate only with a second transaction waiting, and a class counts the
   // descriptors of this take and of the load landing now against its room.
   // Prefer lists whose head descriptor sits in another bank than the next write, which
-  // takes the index after the head when a closed burst is waiting. Both preferences are
-  // searched, and the late pending flag only selects between them.
+  // takes the index after the head when a closed burst is waiting
+  wire [1:0] dw_bank_ahead = dw_pend ? dw_bank_after : dw_bank;
+
   reg [31:0] ld_cand;
-  reg [31:0] ld_pref_now;
-  reg [31:0] ld_pref_after;
-  reg ld_pick_valid;
-  reg ld_now_valid;
-  reg ld_after_valid;
-  reg [4:0] ld_any_pick;
-  reg [4:0] ld_now_pick;
-  reg [4:0] ld_after_pick;
-  reg [4:0] ld_pick;
+  reg [31:0] ld_pref;
   integer l;
   always @* begin
     for (l = 0; l < 32; l = l + 1) begin
       ld_cand[l] = pf_room[l%NCLS] &&
           ((pk_valid_q && (pk_list_q == l[4:0])) ? ls_ready2[l] : ls_ready[l]);
-      ld_pref_now[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
-          (ls_bank[2*l+:2] != dw_bank);
-      ld_pref_after[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
-          (ls_bank[2*l+:2] != dw_bank_after);
+      ld_pref[l] = ld_cand[l] && !(pk_valid_q && (pk_list_q == l[4:0])) &&
+          (ls_bank[2*l+:2] != dw_bank_ahead);
     end
-    ld_pick_valid = 1'b0;
-    ld_now_valid = 1'b0;
-    ld_after_valid = 1'b0;
-    ld_any_pick = ld_ptr_q;
-    ld_now_pick = ld_ptr_q;
-    ld_after_pick = ld_ptr_q;
-    for (l = 31; l >= 0; l = l - 1) begin
-      if (ld_cand[ld_ptr_q+l[4:0]]) begin
-        ld_pick_valid = 1'b1;
-        ld_any_pick   = ld_ptr_q + l[4:0];
-      end
-      if (ld_pref_now[ld_ptr_q+l[4:0]]) begin
-        ld_now_valid = 1'b1;
-        ld_now_pick  = ld_ptr_q + l[4:0];
-      end
-      if (ld_pref_after[ld_ptr_q+l[4:0]]) begin
-        ld_after_valid = 1'b1;
-        ld_after_pick  = ld_ptr_q + l[4:0];
-      end
-    end
-    if (dw_pend) ld_pick = ld_after_valid ? ld_after_pick : ld_any_pick;
-    else ld_pick = ld_now_valid ? ld_now_pick : ld_any_pick;
   end
+
+  // Search from the pointer up, wrapping, as the lowest set bit above the pointer or
+  // else the lowest set bit of all. The pointer after the pick is encoded from the
+  // rotated one-hot pick, so no adder follows the search.
+  wire [31:0] ld_cand_oh = first_from(ld_cand, ld_ptr_q);
+  wire [31:0] ld_pref_oh = first_from(ld_pref, ld_ptr_q);
+  wire ld_pick_valid = |ld_cand;
+  wire [31:0] ld_pick_oh = (|ld_pref) ? ld_pref_oh : ld_cand_oh;
+  wire [4:0] ld_pick = ld_pick_valid ? index_of(ld_pick_oh) : ld_ptr_q;
+  wire [4:0] ld_ptr_next = index_of({ld_pick_oh[30:0], ld_pick_oh[31]});
 
   // Skip the take when a closed burst may write the descriptor bank it reads
   assign tk_valid = pk_valid_q && !(dw_pend && (ls_bank[2*pk_list_q+:2] == dw_bank));
@@ -101,7 +106,7 @@ module tbl_axi_in_rsp_desc (
     end else begin
       pk_valid_q <= ld_pick_valid;
       pk_list_q  <= ld_pick;
-      if (ld_pick_valid) ld_ptr_q <= ld_pick + 5'd1;
+      if (ld_pick_valid) ld_ptr_q <= ld_ptr_next;
       ld_pend_q  <= tk_valid;
       ld_flush_q <= lc_flush;
       if (tk_valid) begin
