@@ -10,6 +10,8 @@ module tbl_tx_srcq_chk #(
     input logic flush,
     input logic wr_valid,
     input logic [3:0] wr_nslots,
+    input logic [7:0] wr_hdr,
+    input logic [1:0] hdr_op,
     input logic wr_eom,
     input logic wr_fire,
     input logic [1:0] rd_pop,
@@ -66,6 +68,13 @@ module tbl_tx_srcq_chk #(
       wr_fire && in_msg_q |-> msg_rows_q < 2'd3)
   else $error("message longer than three rows");
 
+  // A row of write responses marks every slot past slot 0
+  a_write_rsp_marks :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      wr_fire && !in_msg_q && hdr_op == 2'd3 |->
+      &(wr_hdr[7:1] | ~(((8'd1 << wr_nslots) - 8'd1) >> 1)))
+  else $error("row of write responses with an unmarked header");
+
   // Slot pointers
   a_pointers_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,6 +123,8 @@ bind tbl_tx_srcq tbl_tx_srcq_chk #(
     .wr_valid      (wr_valid),
     .wr_ready      (wr_ready),
     .wr_nslots     (wr_nslots),
+    .wr_hdr        (wr_hdr),
+    .hdr_op        (hdr_op),
     .wr_eom        (wr_eom),
     .wr_fire       (wr_fire),
     .rd_pop        (rd_pop),
