@@ -705,9 +705,9 @@ cases:
   slots per cycle.
 - In the switch build a staged row waits while the fetch reads its bank or
   another source wins the bank. The stage can never drain faster than it
-  fills, so a VC that stalls once stays behind, and its stage is full in about
-  30% of cycles. Under weights 1:1:2:4 the shares are then 14.70, 14.95, 29.69
-  and 40.65% (``sw_uc4_weights``).
+  fills, so a VC that stalls once stays behind, and while its stage is full
+  the VC loses its turn. Under weights 1:1:2:4 the shares are then 14.70,
+  14.95, 29.69 and 40.65% (``sw_uc4_weights``).
 
 The change lets a source queue take two rows per cycle and lets the row store
 drain two staged rows of one source per cycle:
