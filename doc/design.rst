@@ -560,9 +560,10 @@ entries is filled one cycle ahead. The read stage asks the staging banks for the
 transaction's beats, and a transaction leaves it in the cycle its last beat is
 granted. A two-entry queue then holds transactions whose beats are landing or
 have landed, and the send stage builds one source row per cycle from a
-2,048-bit image. Three images per class are used in a ring, so the staging read
-of one transaction overlaps the sending of the one before. The read stage asks
-for beats only while an image is free, counted from flops.
+2,048-bit image (``tbl_axi_in_rsp_row``). Three images per class are used in a
+ring, so the staging read of one transaction overlaps the sending of the one
+before. The read stage asks for beats only while an image is free, counted
+from flops.
 
 A write transaction is answered with up to eight write responses in one row,
 one header in each slot. The descriptor keeps the start slot of every merged
@@ -590,11 +591,16 @@ dropped with its source queue, and its transactions are retired without being
 sent, as an open message is.
 
 The receiver charges each message to the pool in its own header, so every
-header of a group must carry the pool of the grant. The source queue marks the
-headers of a group a cycle after each row is accepted, from the length fields
-of the row, by walking from the first header (at most four per row, because a
-read response has at least one data slot). The aligner writes the pool bit
-into every slot marked as a header, in every row it fetches.
+header of a group must carry the pool of the grant. The emitter places every
+header itself, so it marks each header slot of the row it sends (``src_hdr``,
+one bit per slot). A write row marks every slot, and a read row marks slot 0
+when a response starts there and the slot of the next response when one is
+placed behind the current one. The source queue keeps the marks as slot kinds,
+written a cycle after the row is accepted, and takes slot 0 of the first row
+of every entry as a header whether it is marked or not. The outbound bridge and
+the switch ingress put one message in each entry, so their marks are tied low.
+The aligner writes the pool bit into every slot marked as a header, in every
+row it fetches.
 
 The list pick is made a cycle ahead of the take. The list taken in the same
 cycle stays a candidate only when it has a second completed transaction. The
@@ -746,3 +752,54 @@ are tied high, and pad columns past ``WIDTH`` are written as zero and never
 read. ``rd_data`` comes from the macro output register (218 ps after the clock
 in the macro's Liberty) through the row multiplexer and the bypass multiplexer,
 so it should be registered after little further logic.
+
+Proposed changes
+----------------
+
+The two changes below are drafts for review. Neither is built, and every
+figure and rule elsewhere on this page still describes the design as it is.
+
+Two rows per cycle into a source queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A source queue takes at most one row per cycle, and its stage drains at most
+one row per cycle into the row store. Both limits fall short of the link in two
+cases:
+
+- A response source sends one row per cycle, and a group of 19 slots or less
+  ends in a part row. One class of 128-byte reads then gets 62% and one class
+  of 256-byte reads 66% of the link (``axi_in``), where line rate needs 7.5
+  slots per cycle.
+- In the switch build a staged row waits while the fetch reads its bank or
+  another source wins the bank. The stage can never drain faster than it
+  fills, so a VC that stalls once stays behind, and while its stage is full
+  the VC loses its turn. Under weights 1:1:2:4 the shares are then 14.70,
+  14.95, 29.69 and 40.65% (``sw_uc4_weights``).
+
+The change lets a source queue take two rows per cycle and lets the row store
+drain two staged rows of one source per cycle:
+
+- A response source gets a second row lane (``src_valid2``, ``src_row2``,
+  ``src_nslots2``, ``src_hdr2``). The second row is valid only with the first,
+  belongs to the same entry and follows it in slot order, so at most one entry
+  ends per cycle and at most one descriptor is written. The emitter fills the
+  second lane from the same image with a second shifter, so a group of three
+  rows leaves in two cycles: 9 slots per cycle for 128-byte reads and 8.5 for
+  256-byte reads.
+- The stage holds four rows. A source is ready while the stage and the slots
+  have room for two rows. The two oldest staged rows of a source sit in
+  consecutive banks, so each of them is a candidate of its own bank, and the
+  row store may take both in one cycle, in either order.
+- A staged row that is written stays in its stage entry until every older row
+  is written, so the slot order seen by the fetch does not change. A
+  descriptor is counted once its last row and every row before it are in the
+  row store, which may count two descriptors in one cycle.
+
+The cases a reviewer should work are a flush while the second of two staged
+rows is written but the first is not, a kept open message (``KEEP_OPEN_MSG``)
+across a flush with four staged rows, a two-row write into a queue with
+exactly two free slots, and a fetch of a row whose older neighbour is still
+staged. The targets are those of the requirements: each share within 3% under
+weights 1:1:2:4 over 100,000 cycles (``sw_uc4_weights``), and at least 90% of
+the return link for reads of one size (64, 128 and 256 B) from one port in one
+class at L = 200.

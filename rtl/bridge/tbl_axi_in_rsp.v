@@ -32,6 +32,7 @@ module tbl_axi_in_rsp (
     input wire [3:0] ib_src_ready,
     output wire [4095:0] ib_src_row,
     output wire [15:0] ib_src_nslots,
+    output wire [31:0] ib_src_hdr,
     output wire [3:0] ib_src_eom
 );
 
@@ -206,7 +207,7 @@ module tbl_axi_in_rsp (
       reg [7:0] cu_txn_q;
       reg [1:0] cu_resp_q;
       reg [7:0] cu_sec_q;
-      reg [3:0] cu_msg_q;
+      reg [4:0] cu_left_q;
       reg [3:0] cu_pos_q;
       reg [4:0] cu_off_q;
       reg [1:0] cu_image_q;
@@ -230,13 +231,13 @@ module tbl_axi_in_rsp (
 
       wire cu_read = cu_desc_q[D_READ];
       wire cu_two = cu_desc_q[D_TWO];
-      wire [4:0] cu_nmsg = cu_desc_q[D_NMSG+:5];
-      wire [14:0] cu_msg = cu_desc_q[D_MSGS+MSG_W*cu_msg_q+:15];
+      // The message list of the descriptor shifts as messages are sent, so the current
+      // message is always the first and the count left is kept beside it
+      wire [14:0] cu_msg = cu_desc_q[D_MSGS+:15];
       wire [4:0] cu_ext = cu_msg[4:0];
       wire [9:0] cu_tag = cu_msg[14:5];
-      wire cu_last_msg = cu_read ? ({1'b0, cu_msg_q} + 5'd1 >= cu_nmsg) :
-          ({1'b0, cu_msg_q} + 5'd8 >= cu_nmsg);
-      wire [4:0] cu_wr_left = cu_nmsg - {1'b0, cu_msg_q};
+      wire cu_last_msg = cu_read ? (cu_left_q <= 5'd1) : (cu_left_q <= 5'd8);
+      wire [4:0] cu_wr_left = cu_left_q;
 
       // Send the rest of the current read response, up to a full row
       wire [5:0] cu_left = 6'd1 + {1'b0, cu_ext} - {1'b0, cu_off_q};
@@ -255,51 +256,16 @@ module tbl_axi_in_rsp (
       wire [1:0] nx_left = nx_need_q & ~em_gnt[2*gc+:2];
       wire nx_move = nx_valid_q && nx_room && (nx_stale_q || (nx_left == 2'd0));
 
-      // Build the header
-      wire [127:0] hdr = {
-        32'd0,
-        cu_desc_q[D_BLK+:40],
-        cu_pos_q,
-        4'd0,
-        1'b0,
-        5'd0,
-        cu_resp_q,
-        cu_desc_q[D_DIE+:8],
-        cfg_die_id,
-        cu_tag,
-        cu_desc_q[D_PORT+:2],
-        1'b0,
-        cu_read ? cu_ext : 5'd0,
-        1'b0,
-        1'b1,
-        gc[1:0],
-        cu_read ? TBL_OP_RD_RSP : TBL_OP_WR_RSP
-      };
-
-      // Shift by whole slots, keeping only the slots that can still reach the row
-      wire [2047:0] img_cur = (cu_image_q == 2'd2) ? img_q[4096+:2048] :
-          (cu_image_q == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
-      wire [2175:0] img_ext = {img_cur, 128'd0};
-      wire [4:0] row_shift = {1'b0, cu_pos_q} + cu_off_q;
-      wire [17*128-1:0] sh16 = row_shift[4] ? {{16{128'd0}}, img_ext[16*128+:128]} : img_ext;
-      wire [15*128-1:0] sh8 = row_shift[3] ? {{6{128'd0}}, sh16[8*128+:9*128]} : sh16[0+:15*128];
-      wire [11*128-1:0] sh4 = row_shift[2] ? sh8[4*128+:11*128] : sh8[0+:11*128];
-      wire [9*128-1:0] sh2 = row_shift[1] ? sh4[2*128+:9*128] : sh4[0+:9*128];
-      wire [8*128-1:0] sh1 = row_shift[0] ? sh2[1*128+:8*128] : sh2[0+:8*128];
-      wire [1023:0] row = (cu_off_q == 5'd0) ? {sh1[1023:128], hdr} : sh1;
-
       // Find the next read response, in this transaction or, after its last one, at the
       // head of the landed queue once its beats are in the image
       wire [DESC_W-1:0] lh_desc = lq_desc_q[lq_rd_q];
       wire lh_ready = (lq_cnt_q != 2'd0) && !lq_stale_q[lq_rd_q] && lh_desc[D_READ] &&
           !(lq_fresh_q && (lq_fresh_at_q == lq_rd_q));
       wire nr_same = !cu_last_msg;
-      wire [3:0] nr_idx = cu_msg_q + 4'd1;
       wire [39:0] nr_blk = nr_same ? cu_desc_q[D_BLK+:40] : lh_desc[D_BLK+:40];
       wire [7:0] nr_die = nr_same ? cu_desc_q[D_DIE+:8] : lh_desc[D_DIE+:8];
       wire [1:0] nr_port = nr_same ? cu_desc_q[D_PORT+:2] : lh_desc[D_PORT+:2];
-      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W*nr_idx+:MSG_W] :
-          lh_desc[D_MSGS+:MSG_W];
+      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W+:MSG_W] : lh_desc[D_MSGS+:MSG_W];
       wire [1:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
       wire [1:0] nr_image = nr_same ? cu_image_q : lq_image_q[lq_rd_q];
       wire [4:0] nr_ext = nr_msg[4:0];
@@ -308,7 +274,7 @@ module tbl_axi_in_rsp (
       wire [3:0] nr_room = 4'd8 - cu_n;
       wire nr_ends = nr_total <= {2'b00, nr_room};
       wire [3:0] nr_n = nr_ends ? nr_total[3:0] : nr_room;
-      wire nr_last = nr_same ? ({1'b0, cu_msg_q} + 5'd2 >= cu_nmsg) : (lh_desc[D_NMSG+:5] == 5'd1);
+      wire nr_last = nr_same ? (cu_left_q <= 5'd2) : (lh_desc[D_NMSG+:5] == 5'd1);
 
       // Start the next response in the free slots of the row when the message group
       // stays within the largest message. A row ends at most one transaction, because
@@ -325,46 +291,6 @@ module tbl_axi_in_rsp (
       wire rd_eom = cu_ends && !(rd_next && !nr_ends);
       wire rd_ends = cu_ends && (cu_last_msg || (rd_next && nr_same && nr_ends && nr_last));
 
-      wire [127:0] nr_hdr = {
-        32'd0,
-        nr_blk,
-        nr_pos,
-        4'd0,
-        1'b0,
-        5'd0,
-        nr_resp,
-        nr_die,
-        cfg_die_id,
-        nr_msg[14:5],
-        nr_port,
-        1'b0,
-        nr_ext,
-        1'b0,
-        1'b1,
-        gc[1:0],
-        TBL_OP_RD_RSP
-      };
-
-      // Align the next response's data at slot 1, then place it behind the current one
-      wire [2047:0] img_next = (nr_image == 2'd2) ? img_q[4096+:2048] :
-          (nr_image == 2'd1) ? img_q[2048+:2048] : img_q[0+:2048];
-      wire [2175:0] nx_ext = {img_next, 128'd0};
-      wire [15*128-1:0] nx8 = nr_pos[3] ? {{6{128'd0}}, nx_ext[8*128+:9*128]} : nx_ext[0+:15*128];
-      wire [11*128-1:0] nx4 = nr_pos[2] ? nx8[4*128+:11*128] : nx8[0+:11*128];
-      wire [9*128-1:0] nx2 = nr_pos[1] ? nx4[2*128+:9*128] : nx4[0+:9*128];
-      wire [8*128-1:0] nx1 = nr_pos[0] ? nx2[1*128+:8*128] : nx2[0+:8*128];
-      wire [1023:0] nx_row = nx1 << (128 * cu_n);
-
-      reg [1023:0] rd_row;
-      integer rs;
-      always @* begin
-        for (rs = 0; rs < 8; rs = rs + 1) begin
-          if (!rd_next || (rs < cu_n)) rd_row[128*rs+:128] = row[128*rs+:128];
-          else if (rs[3:0] == cu_n) rd_row[128*rs+:128] = nr_hdr;
-          else rd_row[128*rs+:128] = nx_row[128*rs+:128];
-        end
-      end
-
       // Let the last row go while the previous retire leaves this cycle
       wire em_ends = cu_read ? rd_ends : cu_last_msg;
       wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
@@ -378,36 +304,47 @@ module tbl_axi_in_rsp (
       wire em_take_next = (lq_cnt_q != 2'd0) && ((cu_state_q == EM_IDLE) || em_done);
 
       assign ib_src_valid[gc] = em_valid;
-      // Answer up to eight writes of a burst in one row, a header slot each
-      wire [1023:0] wr_row;
-      genvar gk;
-      for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
-        wire [13:0] wr_msg = cu_desc_q[D_MSGS+MSG_W*(8*cu_msg_q[3]+gk)+5+:14];
-        assign wr_row[128*gk+:128] = ({1'b0, gk[3:0]} >= cu_wr_left) ? 128'd0 : {
-          32'd0,
-          cu_desc_q[D_BLK+:40],
-          wr_msg[13:10],
-          4'd0,
-          1'b0,
-          5'd0,
-          cu_resp_q,
-          cu_desc_q[D_DIE+:8],
-          cfg_die_id,
-          wr_msg[9:0],
-          cu_desc_q[D_PORT+:2],
-          1'b0,
-          5'd0,
-          1'b0,
-          1'b1,
-          gc[1:0],
-          TBL_OP_WR_RSP
-        };
-      end
-
-      assign ib_src_row[1024*gc+:1024] = cu_read ? rd_row : wr_row;
       assign ib_src_nslots[4*gc+:4] = !cu_read ? ((cu_wr_left > 5'd8) ? 4'd8 : cu_wr_left[3:0]) :
           rd_n;
       assign ib_src_eom[gc] = !cu_read || rd_eom;
+
+      // Build the row and mark its headers
+      wire [8*14-1:0] cu_wr_msgs;
+      genvar gk;
+      for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
+        assign cu_wr_msgs[14*gk+:14] = cu_desc_q[D_MSGS+MSG_W*gk+5+:14];
+      end
+
+      tbl_axi_in_rsp_row #(
+          .CLS(gc[1:0])
+      ) u_row (
+          .cfg_die_id(cfg_die_id),
+          .img       (img_q),
+          .cu_read   (cu_read),
+          .cu_image  (cu_image_q),
+          .cu_pos    (cu_pos_q),
+          .cu_off    (cu_off_q),
+          .cu_n      (cu_n),
+          .cu_blk    (cu_desc_q[D_BLK+:40]),
+          .cu_die    (cu_desc_q[D_DIE+:8]),
+          .cu_port   (cu_desc_q[D_PORT+:2]),
+          .cu_resp   (cu_resp_q),
+          .cu_ext    (cu_ext),
+          .cu_tag    (cu_tag),
+          .cu_wr_left(cu_wr_left),
+          .cu_wr_msgs(cu_wr_msgs),
+          .rd_next   (rd_next),
+          .nr_image  (nr_image),
+          .nr_pos    (nr_pos),
+          .nr_blk    (nr_blk),
+          .nr_die    (nr_die),
+          .nr_port   (nr_port),
+          .nr_resp   (nr_resp),
+          .nr_ext    (nr_ext),
+          .nr_tag    (nr_msg[14:5]),
+          .row       (ib_src_row[1024*gc+:1024]),
+          .row_hdr   (ib_src_hdr[8*gc+:8])
+      );
 
       // Read ahead while the queue has room for every descriptor in flight
       wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
@@ -516,7 +453,7 @@ module tbl_axi_in_rsp (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cu_state_q  <= EM_IDLE;
-          cu_msg_q    <= 4'd0;
+          cu_left_q   <= 5'd0;
           cu_pos_q    <= 4'd0;
           cu_off_q    <= 5'd0;
           cu_image_q  <= 2'd0;
@@ -540,14 +477,14 @@ module tbl_axi_in_rsp (
 
           if (em_join) begin
             // Carry on with the response begun in the row just sent
-            cu_msg_q   <= nr_ends ? 4'd1 : 4'd0;
+            cu_left_q  <= lh_desc[D_NMSG+:5] - {4'd0, nr_ends};
             cu_pos_q   <= nr_ends ? nr_pos + nr_ext[3:0] : nr_pos;
             cu_off_q   <= nr_ends ? 5'd0 : {1'b0, nr_n};
             cu_image_q <= lq_image_q[lq_rd_q];
             cu_state_q <= EM_EMIT;
           end else if (em_take_next) begin
-            cu_msg_q   <= 4'd0;
-            cu_pos_q   <= lq_desc_q[lq_rd_q][D_START+:4];
+            cu_left_q  <= lh_desc[D_NMSG+:5];
+            cu_pos_q   <= lh_desc[D_START+:4];
             cu_off_q   <= 5'd0;
             cu_image_q <= lq_image_q[lq_rd_q];
             cu_state_q <= (lq_stale_q[lq_rd_q] || lc_flush) ? EM_DONE : EM_EMIT;
@@ -557,28 +494,42 @@ module tbl_axi_in_rsp (
             if (lc_flush) begin
               cu_state_q <= EM_DONE;
             end else if (em_fire && !cu_read) begin
-              cu_msg_q <= cu_msg_q + 4'd8;
+              cu_left_q <= cu_left_q - 5'd8;
             end else if (em_fire && !cu_ends) begin
               cu_off_q <= cu_off_q + 5'd8;
             end else if (em_fire && rd_next && nr_ends) begin
-              cu_msg_q <= cu_msg_q + 4'd2;
-              cu_pos_q <= nr_pos + nr_ext[3:0];
-              cu_off_q <= 5'd0;
+              cu_left_q <= cu_left_q - 5'd2;
+              cu_pos_q  <= nr_pos + nr_ext[3:0];
+              cu_off_q  <= 5'd0;
             end else if (em_fire) begin
-              cu_msg_q <= nr_idx;
-              cu_pos_q <= nr_pos;
-              cu_off_q <= rd_next ? {1'b0, nr_n} : 5'd0;
+              cu_left_q <= cu_left_q - 5'd1;
+              cu_pos_q  <= nr_pos;
+              cu_off_q  <= rd_next ? {1'b0, nr_n} : 5'd0;
             end
           end
         end
       end
 
+      // Shift the message list by the messages each row finishes
+      wire cu_advance = em_fire && !em_done && (cu_state_q == EM_EMIT);
+      wire [1:0] cu_step = !cu_read ? 2'd3 : !cu_ends ? 2'd0 : (rd_next && nr_ends) ? 2'd2 : 2'd1;
+      wire [D_TWO-1:0] cu_msgs = cu_desc_q[D_MSGS+:D_TWO];
+      wire [D_TWO-1:0] lh_msgs = lh_desc[D_MSGS+:D_TWO];
+
       always @(posedge clk) begin
         if (em_take_next) begin
           cu_txn_q  <= lq_txn_q[lq_rd_q];
-          cu_desc_q <= lq_desc_q[lq_rd_q];
+          cu_desc_q <= lh_desc;
           cu_resp_q <= lq_resp_q[lq_rd_q];
           cu_sec_q  <= lq_sec_q[lq_rd_q];
+          if (em_join && nr_ends) cu_desc_q[D_MSGS+:D_TWO] <= lh_msgs >> MSG_W;
+        end else if (cu_advance) begin
+          case (cu_step)
+            2'd1: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> MSG_W;
+            2'd2: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (2 * MSG_W);
+            2'd3: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (8 * MSG_W);
+            default: ;
+          endcase
         end
       end
 
