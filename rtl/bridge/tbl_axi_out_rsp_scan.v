@@ -107,13 +107,73 @@ module tbl_axi_out_rsp_scan #(
   // Read every slot of an arriving row as a header and follow the chain of message starts
   // from each slot, so the parse stage only selects
 
+  // Decode the length fields of the answer ahead of its register
+  // Every sum and compare on a slot's length is made here, from the receive buffer's
+  // registered output, so that the chain walk and the cut after the register start from
+  // flops.
+  wire [3:0] rsp_end = {1'b0, rb_rsp_first} + rb_rsp_count;
+  reg [4:0] rsp_len[0:7];
+  reg [4:0] rsp_next[0:7];
+  reg [3:0] rsp_room[0:7];
+  reg [3:0] rsp_take[0:7];
+  reg [7:0] rsp_ends;
+  reg [7:0] rsp_rd_data;
+  reg [3:0] rsp_banks[0:7];
+  reg [7:0] rsp_link[0:7];
+  reg [OPEN_W-1:0] rsp_open_at[0:7];
+  reg [4:0] rsp_hi_slot;
+  integer s;
+  integer t;
+  always @(*) begin
+    rsp_ends = 8'd0;
+    rsp_rd_data = 8'd0;
+    rsp_hi_slot = 5'd0;
+    for (s = 0; s < 8; s = s + 1) begin
+      rsp_len[s] = rb_rsp_row[128*s+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
+      rsp_next[s] = s[4:0] + 5'd1 + rsp_len[s];
+      rsp_room[s] = rsp_end - s[3:0] - 4'd1;
+      rsp_take[s] = (rsp_len[s] < {1'b0, rsp_room[s]}) ? rsp_len[s][3:0] : rsp_room[s];
+      rsp_ends[s] = (rsp_next[s] <= {1'b0, rsp_end});
+      rsp_rd_data[s] = (rb_rsp_row[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP) &&
+          (rsp_take[s] != 4'd0);
+      rsp_hi_slot = {1'b0, rb_rsp_row[128*s+TBL_H_ADDR_LSB+4+:4]} + {1'b0, rsp_take[s]} - 5'd1;
+      for (t = 0; t < 4; t = t + 1) begin
+        rsp_banks[s][t] = rsp_rd_data[s] &&
+            (t[1:0] >= rb_rsp_row[128*s+TBL_H_ADDR_LSB+6+:2]) && ({t[2:0], 2'd0} <= rsp_hi_slot);
+      end
+
+      // Mark the later start that the message from each slot runs into within the row
+      for (t = 0; t < 8; t = t + 1) begin
+        rsp_link[s][t] = (t > s) && (rsp_next[s] == t[4:0]) && (t[3:0] < rsp_end);
+      end
+
+      // Work out the message that is left open at the end of the row if this slot is the last
+      // start
+      rsp_open_at[s] = {
+        !rsp_ends[s],
+        rsp_next[s] - {1'b0, rsp_end},
+        rb_rsp_row[128*s+TBL_H_ADDR_LSB+4+:4] + rsp_take[s],
+        rb_rsp_row[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP,
+        rb_rsp_row[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_WR_RSP,
+        rb_rsp_row[128*s+TBL_H_PORT_LSB+:2],
+        rb_rsp_row[128*s+TBL_H_TAG_LSB+:TBL_H_TAG_W],
+        rb_rsp_row[128*s+TBL_H_RESP_LSB+:2],
+        rb_rsp_row[128*s+TBL_H_POOL],
+        rsp_len[s] + 5'd1
+      };
+    end
+  end
+
   // Register the answer; answers to requests made before a flush are dropped
   reg [1023:0] in_row_q;
   reg [1:0] in_vc_q;
   reg [2:0] in_first_q;
   reg [3:0] in_end_q;
-  reg [3:0] in_room_q[0:7];
-  integer s;
+  reg [7:0] in_ends_q;
+  reg [7:0] in_rd_data_q;
+  reg [3:0] in_banks_q[0:7];
+  reg [7:0] in_link_q[0:7];
+  reg [OPEN_W-1:0] in_open_at_q[0:7];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,58 +184,37 @@ module tbl_axi_out_rsp_scan #(
   end
 
   always @(posedge clk) begin
-    in_row_q   <= rb_rsp_row;
-    in_vc_q    <= rb_rsp_vc[1:0];
+    in_row_q <= rb_rsp_row;
+    in_vc_q <= rb_rsp_vc[1:0];
     in_first_q <= rb_rsp_first;
-    in_end_q   <= {1'b0, rb_rsp_first} + rb_rsp_count;
-    for (s = 0; s < 8; s = s + 1)
-    in_room_q[s] <= {1'b0, rb_rsp_first} + rb_rsp_count - s[3:0] - 4'd1;
+    in_end_q <= rsp_end;
+    in_ends_q <= rsp_ends;
+    in_rd_data_q <= rsp_rd_data;
+    for (s = 0; s < 8; s = s + 1) begin
+      in_banks_q[s] <= rsp_banks[s];
+      in_link_q[s] <= rsp_link[s];
+      in_open_at_q[s] <= rsp_open_at[s];
+    end
   end
 
   wire row_push = in_valid_q && !lc_flush;
   wire [3:0] in_end = in_end_q;
 
-  reg [4:0] in_len[0:7];
-  reg [4:0] in_next[0:7];
-  reg [3:0] in_take[0:7];
   reg [7:0] in_chain[0:7];
   reg [2:0] in_last[0:7];
-  reg [7:0] in_ends;
-  reg [3:0] in_banks[0:7];
-  reg [7:0] in_rd_data;
   reg [7:0] in_clash[0:7];
   reg [7:0] in_bad;
   reg in_cut_valid[0:7];
   reg [2:0] in_cut_pos[0:7];
-  reg [OPEN_W-1:0] in_open_at[0:7];
   reg [OPEN_W-1:0] in_open[0:7];
-  reg [4:0] in_hi_slot;
-  integer t;
   always @(*) begin
-    in_ends = 8'd0;
-    in_rd_data = 8'd0;
-    in_hi_slot = 5'd0;
-    for (s = 0; s < 8; s = s + 1) begin
-      in_len[s] = in_row_q[128*s+TBL_H_LEN_LSB+:TBL_MSG_LEN_W];
-      in_next[s] = s[4:0] + 5'd1 + in_len[s];
-      in_take[s] = (in_len[s] < {1'b0, in_room_q[s]}) ? in_len[s][3:0] : in_room_q[s];
-      in_ends[s] = (in_next[s] <= {1'b0, in_end});
-      in_rd_data[s] = (in_row_q[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP) &&
-          (in_take[s] != 4'd0);
-      in_hi_slot = {1'b0, in_row_q[128*s+TBL_H_ADDR_LSB+4+:4]} + {1'b0, in_take[s]} - 5'd1;
-      for (t = 0; t < 4; t = t + 1) begin
-        in_banks[s][t] = in_rd_data[s] &&
-            (t[1:0] >= in_row_q[128*s+TBL_H_ADDR_LSB+6+:2]) && ({t[2:0], 2'd0} <= in_hi_slot);
-      end
-    end
-
     // Walk back from the last slot; a start whose message ends in the row continues the chain
     for (s = 7; s >= 0; s = s - 1) begin
       in_chain[s] = 8'd0;
       in_chain[s][s] = 1'b1;
       in_last[s] = s[2:0];
       for (t = s + 1; t < 8; t = t + 1) begin
-        if ((in_next[s] == t[4:0]) && (t[3:0] < in_end)) begin
+        if (in_link_q[s][t]) begin
           in_chain[s] = in_chain[s] | in_chain[t];
           in_last[s]  = in_last[t];
         end
@@ -187,28 +226,13 @@ module tbl_axi_out_rsp_scan #(
       for (s = 0; s < 8; s = s + 1) begin
         in_clash[t][s] = (s < t) &&
             (in_row_q[128*s+TBL_H_PORT_LSB+:2] == in_row_q[128*t+TBL_H_PORT_LSB+:2]) &&
-            ((in_banks[s] & in_banks[t]) != 4'd0);
+            ((in_banks_q[s] & in_banks_q[t]) != 4'd0);
       end
     end
 
-    // Work out the message that a chain from each slot leaves open at the end of the row,
-    // first for every slot as the last start, then by the chain's last start
+    // Take the message left open by a chain from its last start
     for (s = 0; s < 8; s = s + 1) begin
-      in_open_at[s] = {
-        !in_ends[s],
-        in_next[s] - {1'b0, in_end},
-        in_row_q[128*s+TBL_H_ADDR_LSB+4+:4] + in_take[s],
-        in_row_q[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_RD_RSP,
-        in_row_q[128*s+TBL_H_OP_LSB+:TBL_H_OP_W] == TBL_OP_WR_RSP,
-        in_row_q[128*s+TBL_H_PORT_LSB+:2],
-        in_row_q[128*s+TBL_H_TAG_LSB+:TBL_H_TAG_W],
-        in_row_q[128*s+TBL_H_RESP_LSB+:2],
-        in_row_q[128*s+TBL_H_POOL],
-        in_len[s] + 5'd1
-      };
-    end
-    for (s = 0; s < 8; s = s + 1) begin
-      in_open[s] = in_open_at[in_last[s]];
+      in_open[s] = in_open_at_q[in_last[s]];
     end
 
     // For a chain from each slot, find the first start that clashes with an earlier one
@@ -230,9 +254,9 @@ module tbl_axi_out_rsp_scan #(
       in_pre[SLOT_PRE_W*f+:SLOT_PRE_W] = {
         in_chain[f],
         in_open[f],
-        in_ends[f],
-        in_banks[f],
-        in_rd_data[f],
+        in_ends_q[f],
+        in_banks_q[f],
+        in_rd_data_q[f],
         in_cut_valid[f],
         in_cut_pos[f]
       };
