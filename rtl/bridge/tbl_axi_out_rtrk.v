@@ -43,7 +43,7 @@ module tbl_axi_out_rtrk (
   reg [NUM_TAG-1:0] tag_done_q;
   reg [1:0] tag_resp_q[0:NUM_TAG-1];
 
-  reg [8:0] rt_fresh_q;
+  reg [8:0] fresh_tag_q;
 
   reg cur_valid_q;
   reg [7:0] cur_tag_q;
@@ -78,10 +78,10 @@ module tbl_axi_out_rtrk (
   wire [8:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] free_head;
-  wire fresh_left = !rt_fresh_q[8];
+  wire fresh_left = !fresh_tag_q[8];
   wire retire;
   wire [7:0] retire_tag;
-  assign alloc_tag  = fresh_left ? rt_fresh_q[7:0] : free_head;
+  assign alloc_tag  = fresh_left ? fresh_tag_q[7:0] : free_head;
   assign alloc_full = !fresh_left && free_empty;
 
   tbl_axi_out_fifo #(
@@ -103,43 +103,43 @@ module tbl_axi_out_rtrk (
 
   // Record the new piece a cycle after its tag is handed out, off the path from the source
   // ready. A piece taken in a flush cycle completes with SLVERR.
-  reg al_valid_q;
-  reg [7:0] al_tag_q;
-  reg al_error_q;
-  reg al_last_q;
-  reg [7:0] al_beat_addr_q;
-  reg [2:0] al_size_q;
-  reg [7:0] al_beats_m1_q;
-  reg [5:0] al_id_q;
+  reg allocated_valid_q;
+  reg [7:0] allocated_tag_q;
+  reg allocated_error_q;
+  reg allocated_last_q;
+  reg [7:0] allocated_beat_addr_q;
+  reg [2:0] allocated_size_q;
+  reg [7:0] allocated_beats_m1_q;
+  reg [5:0] allocated_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_valid_q <= 1'b0;
-      al_tag_q   <= 8'd0;
-      al_error_q <= 1'b0;
-      al_last_q  <= 1'b0;
+      allocated_valid_q <= 1'b0;
+      allocated_tag_q   <= 8'd0;
+      allocated_error_q <= 1'b0;
+      allocated_last_q  <= 1'b0;
     end else begin
-      al_valid_q <= alloc_valid;
-      al_tag_q   <= alloc_tag;
-      al_error_q <= alloc_fixed || lc_flush;
-      al_last_q  <= alloc_last;
+      allocated_valid_q <= alloc_valid;
+      allocated_tag_q   <= alloc_tag;
+      allocated_error_q <= alloc_fixed || lc_flush;
+      allocated_last_q  <= alloc_last;
     end
   end
 
   always @(posedge clk) begin
-    al_beat_addr_q <= alloc_beat_addr;
-    al_size_q <= alloc_size;
-    al_beats_m1_q <= alloc_beats_m1;
-    al_id_q <= alloc_id;
+    allocated_beat_addr_q <= alloc_beat_addr;
+    allocated_size_q <= alloc_size;
+    allocated_beats_m1_q <= alloc_beats_m1;
+    allocated_id_q <= alloc_id;
   end
 
   integer i;
   always @(posedge clk) begin
-    if (al_valid_q) begin
-      tag_addr_q[al_tag_q] <= al_beat_addr_q;
-      tag_size_q[al_tag_q] <= al_size_q;
-      tag_beats_m1_q[al_tag_q] <= al_beats_m1_q;
-      tag_id_q[al_tag_q] <= al_id_q;
+    if (allocated_valid_q) begin
+      tag_addr_q[allocated_tag_q] <= allocated_beat_addr_q;
+      tag_size_q[allocated_tag_q] <= allocated_size_q;
+      tag_beats_m1_q[allocated_tag_q] <= allocated_beats_m1_q;
+      tag_id_q[allocated_tag_q] <= allocated_id_q;
     end
   end
 
@@ -170,18 +170,18 @@ module tbl_axi_out_rtrk (
     end else begin
       for (i = 0; i < NUM_TAG; i = i + 1) begin
         if (lc_flush) begin
-          if (!tag_done_q[i] || (al_valid_q && al_tag_q == i[7:0])) begin
+          if (!tag_done_q[i] || (allocated_valid_q && allocated_tag_q == i[7:0])) begin
             tag_done_q[i] <= 1'b1;
             tag_resp_q[i] <= TBL_RESP_SLVERR;
           end
-        end else if (al_valid_q && al_tag_q == i[7:0]) begin
-          tag_done_q[i] <= al_error_q;
-          tag_resp_q[i] <= al_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
+        end else if (allocated_valid_q && allocated_tag_q == i[7:0]) begin
+          tag_done_q[i] <= allocated_error_q;
+          tag_resp_q[i] <= allocated_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
         end else if (cpl_hit[i]) begin
           tag_done_q[i] <= 1'b1;
           tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
-        if (al_valid_q && al_tag_q == i[7:0]) tag_last_q[i] <= al_last_q;
+        if (allocated_valid_q && allocated_tag_q == i[7:0]) tag_last_q[i] <= allocated_last_q;
       end
     end
   end
@@ -211,10 +211,10 @@ module tbl_axi_out_rtrk (
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
-      .alloc_valid (al_valid_q),
-      .alloc_tag   (al_tag_q),
-      .alloc_id    (al_id_q),
-      .alloc_done  (al_error_q || lc_flush),
+      .alloc_valid (allocated_valid_q),
+      .alloc_tag   (allocated_tag_q),
+      .alloc_id    (allocated_id_q),
+      .alloc_done  (allocated_error_q || lc_flush),
       .tag_done    (tag_done_q),
       .tag_hit     (cpl_hit),
       .cpl_valid   (cpl_valid),
@@ -230,9 +230,9 @@ module tbl_axi_out_rtrk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rt_fresh_q <= 9'd0;
+      fresh_tag_q <= 9'd0;
     end else if (alloc_valid && fresh_left) begin
-      rt_fresh_q <= rt_fresh_q + 9'd1;
+      fresh_tag_q <= fresh_tag_q + 9'd1;
     end
   end
 

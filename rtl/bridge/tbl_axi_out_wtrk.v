@@ -34,7 +34,7 @@ module tbl_axi_out_wtrk (
   // Burst IDs per piece, kept as one vector so that synthesis builds flops
   reg [6*NUM_TAG-1:0] tag_id_q;
 
-  reg [10:0] wt_fresh_q;
+  reg [10:0] fresh_tag_q;
   reg [1:0] wt_worst_q[0:63];
 
   wire b_empty;
@@ -53,10 +53,10 @@ module tbl_axi_out_wtrk (
   wire [10:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] free_head;
-  wire fresh_left = !wt_fresh_q[10];
+  wire fresh_left = !fresh_tag_q[10];
   wire retire;
-  reg [9:0] rt_tag_q;
-  assign alloc_tag  = fresh_left ? wt_fresh_q[9:0] : free_head;
+  reg [9:0] retire_tag_q;
+  assign alloc_tag  = fresh_left ? fresh_tag_q[9:0] : free_head;
   assign alloc_full = !fresh_left && free_empty;
 
   tbl_axi_out_fifo #(
@@ -68,7 +68,7 @@ module tbl_axi_out_wtrk (
       .rst_n    (rst_n),
       .clear    (1'b0),
       .push     (retire),
-      .push_data(rt_tag_q),
+      .push_data(retire_tag_q),
       .pop      (alloc_valid && !fresh_left),
       .head     (free_head),
       .empty    (free_empty),
@@ -78,29 +78,29 @@ module tbl_axi_out_wtrk (
 
   // Record the new piece a cycle after its tag is handed out, off the path from the source
   // ready. A piece taken in a flush cycle completes with SLVERR.
-  reg al_valid_q;
-  reg [9:0] al_tag_q;
-  reg al_error_q;
-  reg al_last_q;
-  reg [5:0] al_id_q;
+  reg allocated_valid_q;
+  reg [9:0] allocated_tag_q;
+  reg allocated_error_q;
+  reg allocated_last_q;
+  reg [5:0] allocated_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_valid_q <= 1'b0;
-      al_tag_q   <= 10'd0;
-      al_error_q <= 1'b0;
-      al_last_q  <= 1'b0;
+      allocated_valid_q <= 1'b0;
+      allocated_tag_q   <= 10'd0;
+      allocated_error_q <= 1'b0;
+      allocated_last_q  <= 1'b0;
     end else begin
-      al_valid_q <= alloc_valid;
-      al_tag_q   <= alloc_tag;
-      al_error_q <= alloc_fixed || lc_flush;
-      al_last_q  <= alloc_last;
+      allocated_valid_q <= alloc_valid;
+      allocated_tag_q   <= alloc_tag;
+      allocated_error_q <= alloc_fixed || lc_flush;
+      allocated_last_q  <= alloc_last;
     end
   end
 
   always @(posedge clk) begin
-    al_id_q <= alloc_id;
-    if (al_valid_q) tag_id_q[6*al_tag_q+:6] <= al_id_q;
+    allocated_id_q <= alloc_id;
+    if (allocated_valid_q) tag_id_q[6*allocated_tag_q+:6] <= allocated_id_q;
   end
 
   // Decode the completion lanes; a tag is answered at most once in a cycle
@@ -131,18 +131,18 @@ module tbl_axi_out_wtrk (
     end else begin
       for (i = 0; i < NUM_TAG; i = i + 1) begin
         if (lc_flush) begin
-          if (!tag_done_q[i] || (al_valid_q && al_tag_q == i[9:0])) begin
+          if (!tag_done_q[i] || (allocated_valid_q && allocated_tag_q == i[9:0])) begin
             tag_done_q[i] <= 1'b1;
             tag_resp_q[i] <= TBL_RESP_SLVERR;
           end
-        end else if (al_valid_q && al_tag_q == i[9:0]) begin
-          tag_done_q[i] <= al_error_q;
-          tag_resp_q[i] <= al_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
+        end else if (allocated_valid_q && allocated_tag_q == i[9:0]) begin
+          tag_done_q[i] <= allocated_error_q;
+          tag_resp_q[i] <= allocated_error_q ? TBL_RESP_SLVERR : TBL_RESP_OKAY;
         end else if (cpl_hit[i]) begin
           tag_done_q[i] <= 1'b1;
           tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
-        if (al_valid_q && al_tag_q == i[9:0]) tag_last_q[i] <= al_last_q;
+        if (allocated_valid_q && allocated_tag_q == i[9:0]) tag_last_q[i] <= allocated_last_q;
       end
     end
   end
@@ -150,28 +150,28 @@ module tbl_axi_out_wtrk (
   // Take answered pieces one per cycle, reading what the retire step needs
   wire rdy_valid;
   wire [9:0] rdy_tag;
-  reg rt_valid_q;
-  reg [5:0] rt_id_q;
-  reg rt_last_q;
-  reg [1:0] rt_resp_q;
-  assign retire = rt_valid_q && !(rt_last_q && b_full);
-  wire take = rdy_valid && (!rt_valid_q || retire);
+  reg retire_valid_q;
+  reg [5:0] retire_id_q;
+  reg retire_last_q;
+  reg [1:0] retire_resp_q;
+  assign retire = retire_valid_q && !(retire_last_q && b_full);
+  wire take = rdy_valid && (!retire_valid_q || retire);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rt_valid_q <= 1'b0;
-      rt_tag_q   <= 10'd0;
-      rt_id_q    <= 6'd0;
-      rt_last_q  <= 1'b0;
-      rt_resp_q  <= TBL_RESP_OKAY;
+      retire_valid_q <= 1'b0;
+      retire_tag_q   <= 10'd0;
+      retire_id_q    <= 6'd0;
+      retire_last_q  <= 1'b0;
+      retire_resp_q  <= TBL_RESP_OKAY;
     end else if (take) begin
-      rt_valid_q <= 1'b1;
-      rt_tag_q   <= rdy_tag;
-      rt_id_q    <= tag_id_q[6*rdy_tag+:6];
-      rt_last_q  <= tag_last_q[rdy_tag];
-      rt_resp_q  <= tag_resp_q[rdy_tag];
+      retire_valid_q <= 1'b1;
+      retire_tag_q   <= rdy_tag;
+      retire_id_q    <= tag_id_q[6*rdy_tag+:6];
+      retire_last_q  <= tag_last_q[rdy_tag];
+      retire_resp_q  <= tag_resp_q[rdy_tag];
     end else if (retire) begin
-      rt_valid_q <= 1'b0;
+      retire_valid_q <= 1'b0;
     end
   end
 
@@ -181,37 +181,37 @@ module tbl_axi_out_wtrk (
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
-      .alloc_valid (al_valid_q),
-      .alloc_tag   (al_tag_q),
-      .alloc_id    (al_id_q),
-      .alloc_done  (al_error_q || lc_flush),
+      .alloc_valid (allocated_valid_q),
+      .alloc_tag   (allocated_tag_q),
+      .alloc_id    (allocated_id_q),
+      .alloc_done  (allocated_error_q || lc_flush),
       .tag_done    (tag_done_q),
       .tag_hit     (cpl_hit),
       .cpl_valid   (cpl_valid),
       .cpl_tag     (cpl_tag),
       .retire_valid(retire),
-      .retire_tag  (rt_tag_q),
-      .retire_id   (rt_id_q),
+      .retire_tag  (retire_tag_q),
+      .retire_id   (retire_id_q),
       .retire_drain(drain_valid),
       .rdy_valid   (rdy_valid),
       .rdy_tag     (rdy_tag),
       .rdy_pop     (take)
   );
 
-  assign drain_id = rt_id_q;
+  assign drain_id = retire_id_q;
 
   // Fold each piece's status into its burst, whose pieces retire in request order
-  wire [1:0] id_worst = wt_worst_q[rt_id_q];
-  wire [1:0] worst = (rt_resp_q > id_worst) ? rt_resp_q : id_worst;
+  wire [1:0] id_worst = wt_worst_q[retire_id_q];
+  wire [1:0] worst = (retire_resp_q > id_worst) ? retire_resp_q : id_worst;
 
   integer w;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wt_fresh_q <= 11'd0;
+      fresh_tag_q <= 11'd0;
       for (w = 0; w < 64; w = w + 1) wt_worst_q[w] <= TBL_RESP_OKAY;
     end else begin
-      if (alloc_valid && fresh_left) wt_fresh_q <= wt_fresh_q + 11'd1;
-      if (retire) wt_worst_q[rt_id_q] <= rt_last_q ? TBL_RESP_OKAY : worst;
+      if (alloc_valid && fresh_left) fresh_tag_q <= fresh_tag_q + 11'd1;
+      if (retire) wt_worst_q[retire_id_q] <= retire_last_q ? TBL_RESP_OKAY : worst;
     end
   end
 
@@ -223,8 +223,8 @@ module tbl_axi_out_wtrk (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .push     (retire && rt_last_q),
-      .push_data({rt_id_q, worst}),
+      .push     (retire && retire_last_q),
+      .push_data({retire_id_q, worst}),
       .pop      (s_axi_bvalid && s_axi_bready),
       .head     (b_head),
       .empty    (b_empty),
