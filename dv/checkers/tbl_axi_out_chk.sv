@@ -295,7 +295,9 @@ module tbl_axi_out_order_chk #(
     input logic [10:0] release_staged,
     input logic rt_valid,
     input logic [TAG_W-1:0] rt_tag,
-    input logic [TAG_W-1:0] taken
+    input logic [TAG_W-1:0] taken,
+    input logic append,
+    input logic [TAG_W-1:0] link_at
 );
 
   // The piece retired is the one taken last from the ready queue
@@ -314,6 +316,17 @@ module tbl_axi_out_order_chk #(
   a_released_done :
   assert property (@(posedge clk) disable iff (!rst_n) rdy_valid |-> tag_done[rdy_tag]);
 
+  // Count pops of a piece in the cycle a new piece is linked behind it
+  // The next piece is then taken from the link being written, not from the next-tag array.
+  wire pop_at_link = rdy_pop && rdy_valid && append && (link_at == rdy_tag);
+  int unsigned pops_at_link = 0;
+  always @(posedge clk) begin
+    if (rst_n && pop_at_link) pops_at_link <= pops_at_link + 1;
+  end
+
+  c_pop_at_link :
+  cover property (@(posedge clk) disable iff (!rst_n) pop_at_link);
+
 endmodule
 
 bind tbl_axi_out_order tbl_axi_out_order_chk #(
@@ -331,7 +344,9 @@ bind tbl_axi_out_order tbl_axi_out_order_chk #(
     .release_staged(ord_release_s1),
     .rt_valid      (retire_valid),
     .rt_tag        (retire_tag),
-    .taken         (ord_taken_q)
+    .taken         (ord_taken_q),
+    .append        (ord_append),
+    .link_at       (ord_link_at)
 );
 
 // Response consumer checker

@@ -9,6 +9,8 @@ module tb_axi_out;
   localparam int STREAM_WR = 1100;
   localparam int STREAM_RD = 64;
   localparam int TAIL = 8;
+  localparam int LINK_PAIRS = 96;
+  localparam int LINK_SPAN = 48;
   localparam int MIX = 64;
   localparam int ORDER_GROUPS = 8;
   localparam int ORDER_LEN = 8;
@@ -289,6 +291,10 @@ module tb_axi_out;
   bit stream_on;
   bit tail_on;
   int unsigned tail_made;
+  bit link_on;
+  bit link_second;
+  int unsigned link_pair;
+  int unsigned link_second_at;
   int unsigned stream_made;
   int unsigned drain_rows;
   int unsigned drain_cycles;
@@ -531,6 +537,10 @@ module tb_axi_out;
     stream_on = 1'b0;
     tail_on = 1'b0;
     tail_made = 0;
+    link_on = 1'b0;
+    link_second = 1'b0;
+    link_pair = 0;
+    link_second_at = 0;
     stream_made = 0;
     drain_rows = 0;
     drain_cycles = 0;
@@ -693,11 +703,18 @@ module tb_axi_out;
       tail_on  <= 1'b1;
       $display("tb_axi_out: cycle %0d, single writes on an idle port with reused tags", cycle);
     end
+    if (tail_on && bursts_done == bursts_total && tail_made == TAIL) begin
+      tail_on <= 1'b0;
+      link_on <= 1'b1;
+      $display("tb_axi_out: cycle %0d, pairs of single pieces on one ID, %0d to %0d cycles apart",
+               cycle, 0, LINK_SPAN - 1);
+    end
     // Let the last frees drain before the final checks
-    if (tail_on && bursts_done == bursts_total && tail_made == TAIL && end_at == 0) begin
+    if (link_on && bursts_done == bursts_total && link_pair == LINK_PAIRS && end_at == 0) begin
       end_at <= cycle + 20;
     end
     if (end_at != 0 && cycle == end_at) begin
+      check_link();
       check_isolation();
       check_all_freed();
       finish_test();
@@ -737,6 +754,36 @@ module tb_axi_out;
     rq.addr = (p == 0 ? WR_BASE : RD_BASE) + 48'(n) * 48'd64;
     return rq;
   endfunction
+
+  // Queue a 64 B write on port 0 and a 64 B read on port 1, both on the stream ID
+  task automatic make_link_pair(input int n);
+    req_t   rq;
+    wbeat_t wb [$];
+    rq = stream_req(0, STREAM_WR + TAIL + n);
+    plan_burst(0, 1'b1, rq, wb);
+    aw_todo[0].push_back(rq);
+    foreach (wb[k]) w_todo[0].push_back(wb[k]);
+    rq = stream_req(1, STREAM_RD + n);
+    wb.delete();
+    plan_burst(1, 1'b0, rq, wb);
+    ar_todo[1].push_back(rq);
+    bursts_total += 2;
+  endtask
+
+  // Both trackers must have popped a piece in the cycle its next piece was linked
+  task automatic check_link();
+    int unsigned writes;
+    int unsigned reads;
+    writes = u_dut.g_port[0].u_port.u_wtrk.u_order.u_order_chk.pops_at_link;
+    reads = u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link;
+    $display("tb_axi_out: %0d write and %0d read pieces left the ready queue as the next was linked",
+             writes, reads);
+    checks++;
+    if (writes == 0 || reads == 0) begin
+      $error("link phase: a tracker never popped a piece in the cycle its next piece was linked");
+      errors++;
+    end
+  endtask
 
   // Rows must drain at one per cycle while answers wait; checked only with +drain
   task automatic check_drain();
@@ -950,6 +997,16 @@ module tb_axi_out;
         if (s_axi_wvalid[p] && s_axi_wready[p]) void'(w_todo[p].pop_front());
 
         // Make new bursts
+        // Each pair sends one write on port 0 and one read on port 1 while their ID has nothing
+        // open, then another of the same ID after a delay that grows with the pair, so that some
+        // second piece is linked in the cycle its first piece leaves the ready queue
+        if (link_on && p == 0 && link_pair < LINK_PAIRS &&
+            (link_second ? cycle >= link_second_at : bursts_done == bursts_total)) begin
+          make_link_pair(2 * link_pair + int'(link_second));
+          if (link_second) link_pair++;
+          else link_second_at = cycle + link_pair % LINK_SPAN;
+          link_second = !link_second;
+        end
         // Each tail write waits until port 0 has nothing open, so its tag is the oldest
         if (tail_on && p == 0 && tail_made < TAIL && bursts_done == bursts_total &&
             aw_todo[p].size() == 0) begin
@@ -1029,7 +1086,7 @@ module tb_axi_out;
         end
 
         // Drive the channels
-        if (ar_todo[p].size() > 0 && (s_axi_arvalid[p] && !s_axi_arready[p] || stream_on || mix_on || urand(
+        if (ar_todo[p].size() > 0 && (s_axi_arvalid[p] && !s_axi_arready[p] || stream_on || mix_on || link_on || urand(
                 4
             ) != 0)) begin
           ar_valid_q[p] <= 1'b1;
@@ -1043,7 +1100,7 @@ module tb_axi_out;
         end else begin
           ar_valid_q[p] <= 1'b0;
         end
-        if (aw_todo[p].size() > 0 && (s_axi_awvalid[p] && !s_axi_awready[p] || stream_on || mix_on || order_on || urand(
+        if (aw_todo[p].size() > 0 && (s_axi_awvalid[p] && !s_axi_awready[p] || stream_on || mix_on || order_on || link_on || urand(
                 4
             ) != 0)) begin
           aw_valid_q[p] <= 1'b1;
@@ -1057,7 +1114,7 @@ module tb_axi_out;
         end else begin
           aw_valid_q[p] <= 1'b0;
         end
-        if (w_todo[p].size() > 0 && (s_axi_wvalid[p] && !s_axi_wready[p] || stream_on || mix_on || order_on || urand(
+        if (w_todo[p].size() > 0 && (s_axi_wvalid[p] && !s_axi_wready[p] || stream_on || mix_on || order_on || link_on || urand(
                 5
             ) != 0)) begin
           w_valid_q[p] <= 1'b1;
@@ -1070,8 +1127,8 @@ module tb_axi_out;
 
         // Port 3 holds RREADY low for a while
         if (p == 3 && cycle >= stall_from && cycle < stall_to) s_axi_rready[p] <= 1'b0;
-        else s_axi_rready[p] <= stream_on || (urand(8) != 0);
-        s_axi_bready[p] <= stream_on || (urand(6) != 0);
+        else s_axi_rready[p] <= stream_on || link_on || (urand(8) != 0);
+        s_axi_bready[p] <= stream_on || link_on || (urand(6) != 0);
       end
     end
   end
@@ -1347,7 +1404,7 @@ module tb_axi_out;
       errors++;
     end
     rs.piece = k;
-    rs.due   = cycle + 4 + (stream_on ? 0 : urand(urand(4) == 0 ? 300 : 60));
+    rs.due   = cycle + 4 + ((stream_on || link_on) ? 0 : urand(urand(4) == 0 ? 300 : 60));
 
     // The class-changing ID is answered newest class first
     if (mix_on && pc.id == 6'd5) rs.due = cycle + 4 + 80 * (3 - pc.cls) + urand(8);
@@ -1467,7 +1524,7 @@ module tb_axi_out;
       for (int s = 0; s < 16; s++) begin
         if (ob_src_valid[s] && ob_src_ready[s]) take_row(s);
       end
-      ob_src_ready <= (stream_on || mix_on) ? '1 : 16'($urandom) | 16'($urandom);
+      ob_src_ready <= (stream_on || mix_on || link_on) ? '1 : 16'($urandom) | 16'($urandom);
       flush_model();
       cn_req_ready <= 1'b0;
       rb_vc_avail <= '0;
@@ -1527,7 +1584,7 @@ module tb_axi_out;
       end
 
       // Measure the same in the random phase, over the cycles in which the buffer is ready
-      if (gen_on && !stream_on && !tail_on && cn_req_ready && rb_vc_avail[7:4] != 4'd0) begin
+      if (gen_on && !stream_on && !tail_on && !link_on && cn_req_ready && rb_vc_avail[7:4] != 4'd0) begin
         busy_cycles++;
         if (cn_req_valid) busy_rows++;
       end
