@@ -353,6 +353,11 @@ instead. A request is not withdrawn in a flush cycle, and its answer is
 dropped with the other answers to requests made before the flush. The five-row queue
 keeps its head row in a register of its own and the four rows behind it in a ring, so
 the parse stage reads the head row from fixed flops and a pop changes only the head.
+The sums and compares on each slot's length field (where its message ends, what it
+takes of the row, which banks it writes and the message it leaves open) are made
+from the receive buffer's output before the scan stage's input register. Only the
+walk along the chains, the bank clashes and the cut are left between that register
+and the queue.
 
 Response order
 ~~~~~~~~~~~~~~
@@ -664,6 +669,19 @@ status and waiting bits stay in flops because a flush sets every one of them in
 a single cycle and up to eight completion lanes write them at once. The
 next-tag, ID and free-list arrays are written at one tag and read at an
 unrelated tag in the same cycle, which one single-port RAM cannot serve.
+
+The other arrays of the outbound bridge stay in flops for these reasons:
+
+- The response row queue holds five rows of 1,433 bits. The parse stage reads its
+  head from flops in every cycle, and the four rows behind it would fill 4 of the
+  32 words of the smallest register file, so the 32 macros that the width needs
+  would take more area than the flops.
+- The ready queue of each tracker takes up to 11 entries in one cycle.
+- The R output queue (4 x 521 bits), the read tag free list (256 x 8 bits), the
+  tails, classes and worst status per ID (64 entries each), the saved open RAM
+  rows (4 x 512 bits) and each write piece buffer (2,304 bits) are not over
+  4,096 bits. A piece buffer is also written beat by beat at any position and
+  read whole.
 
 The inbound request rows are written as they land and read by the parser's
 next-row selection in the same cycle, so they stay in flops. The burst images

@@ -222,7 +222,9 @@ Test                  What it checks
                       and in each macro, tiled in depth and width, with reads of
                       the entry written in the same cycle
 ``axi_out``           splitting, tags, read data order per ID, write responses out
-                      of order, FIXED, flush, a port holding RREADY low
+                      of order, FIXED, flush, a port holding RREADY low; both
+                      trackers popping a piece from the ready queue in the cycle
+                      its next piece is linked (a count that must not be zero)
 ``axi_out_drain``     response rows drained at one row per cycle
 ``axi_in``            merging within a 256-byte block, class limits, staging,
                       responses, flush
