@@ -385,6 +385,46 @@ register. Because nothing is searched, a class whose answers
 stall holds back only the IDs whose next piece it carries, and no request
 waits for another class.
 
+Tag state in two-port RAM (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This change is not in the RTL yet and is described here for its review. The
+tracker arrays that are written at one entry and read at another in the same
+cycle move into ``tbl_ram_2p``, which builds each of them as follows:
+
+=============================  ============  ===========  ==========  ========================
+Array (per port)               Size          Written at   Read for    Built from
+=============================  ============  ===========  ==========  ========================
+read tag fields                256 x 26      allocation   next head   2 ``fakeregfile_128x64``
+read next-tag links            256 x 8       append       next head   flops (2,048 bits)
+read tag free list             256 x 8       retire       allocation  flops (2,048 bits)
+write tag fields               1,024 x 7     allocation   next head   8 ``fakeregfile_128x64``
+write next-tag links           1,024 x 10    append       next head   8 ``fakeregfile_128x64``
+write tag free list            1,024 x 10    retire       allocation  8 ``fakeregfile_128x64``
+=============================  ============  ===========  ==========  ========================
+
+The read tag fields are the beat address, size, beat count, ID and last bit,
+and the write tag fields are the ID and last bit. The done, status and waiting
+bits stay in flops, because a flush sets all of them in one cycle and up to
+eight completion lanes write them at once.
+
+The ready queue loads its head register with the entry that the pop selects.
+The same value is the read address of the tag state and link RAMs in every
+cycle, so in the next cycle their outputs hold the state of the head. A tag's
+fields are written in its allocation cycle, and its earliest release is
+registered, so the tag reaches the head a cycle after the write at the
+earliest. A link written in the cycle in which it is read is returned by the
+wrapper's bypass, and a link written in the cycle in which the head is popped
+is taken from the write, as it is now. The late pop therefore reaches the RAM
+read address, which adds the macro's setup time (50 ps) to the pop path.
+
+A free list keeps its oldest entries in a three-entry head stage in flops and
+the others in the RAM. The RAM is read at an address held in a flop, whenever
+the head stage and the reads in flight hold fewer than three entries, so the
+late allocation never reaches the macro and the list hands out one tag per
+cycle. A tag retired into a list whose RAM part is empty is written straight
+into the head stage.
+
 Write class per ID
 ~~~~~~~~~~~~~~~~~~
 
