@@ -115,11 +115,16 @@ module tbl_axi_out_fifo #(
   endgenerate
 
   // Count entries
+  // Both sums are made from the count alone and the late pop only selects one of them.
+  wire [AW:0] count_up = count_q + 1'b1;
+  wire [AW:0] count_down = count_q - 1'b1;
+  wire [AW:0] count_popped = push ? count_q : count_down;
+  wire [AW:0] count_kept = push ? count_up : count_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) count_q <= {(AW + 1) {1'b0}};
     else if (clear) count_q <= {(AW + 1) {1'b0}};
-    else if (push && !pop) count_q <= count_q + 1'b1;
-    else if (pop && !push) count_q <= count_q - 1'b1;
+    else count_q <= pop ? count_popped : count_kept;
   end
 
 endmodule
