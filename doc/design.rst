@@ -353,11 +353,10 @@ instead. A request is not withdrawn in a flush cycle, and its answer is
 dropped with the other answers to requests made before the flush. The five-row queue
 keeps its head row in a register of its own and the four rows behind it in a ring, so
 the parse stage reads the head row from fixed flops and a pop changes only the head.
-The sums and compares on each slot's length field (where its message ends, what it
-takes of the row, which banks it writes and the message it leaves open) are made
-from the receive buffer's output before the scan stage's input register. Only the
-walk along the chains, the bank clashes and the cut are left between that register
-and the queue.
+The scan stage decodes each slot's length field (where its message ends, what it
+takes of the row and which banks it writes) and walks the chains of message starts
+from the receive buffer's output, before its own input register. Only the bank
+clashes and the cut are left between that register and the queue.
 
 Response order
 ~~~~~~~~~~~~~~

@@ -107,10 +107,9 @@ module tbl_axi_out_rsp_scan #(
   // Read every slot of an arriving row as a header and follow the chain of message starts
   // from each slot, so the parse stage only selects
 
-  // Decode the length fields of the answer ahead of its register
-  // Every sum and compare on a slot's length is made here, from the receive buffer's
-  // registered output, so that the chain walk and the cut after the register start from
-  // flops.
+  // Decode the length fields and walk the chains ahead of the answer's register
+  // Only the bank clashes and the cut are left after the register, so the row queue's head
+  // is loaded from a short path.
   wire [3:0] rsp_end = {1'b0, rb_rsp_first} + rb_rsp_count;
   reg [4:0] rsp_len[0:7];
   reg [4:0] rsp_next[0:7];
@@ -121,6 +120,9 @@ module tbl_axi_out_rsp_scan #(
   reg [3:0] rsp_banks[0:7];
   reg [7:0] rsp_link[0:7];
   reg [OPEN_W-1:0] rsp_open_at[0:7];
+  reg [7:0] rsp_chain[0:7];
+  reg [2:0] rsp_last[0:7];
+  reg [OPEN_W-1:0] rsp_open[0:7];
   reg [4:0] rsp_hi_slot;
   integer s;
   integer t;
@@ -162,6 +164,24 @@ module tbl_axi_out_rsp_scan #(
         rsp_len[s] + 5'd1
       };
     end
+
+    // Walk back from the last slot; a start whose message ends in the row continues the chain
+    for (s = 7; s >= 0; s = s - 1) begin
+      rsp_chain[s] = 8'd0;
+      rsp_chain[s][s] = 1'b1;
+      rsp_last[s] = s[2:0];
+      for (t = s + 1; t < 8; t = t + 1) begin
+        if (rsp_link[s][t]) begin
+          rsp_chain[s] = rsp_chain[s] | rsp_chain[t];
+          rsp_last[s]  = rsp_last[t];
+        end
+      end
+    end
+
+    // Take the message left open by a chain from its last start
+    for (s = 0; s < 8; s = s + 1) begin
+      rsp_open[s] = rsp_open_at[rsp_last[s]];
+    end
   end
 
   // Register the answer; answers to requests made before a flush are dropped
@@ -172,8 +192,8 @@ module tbl_axi_out_rsp_scan #(
   reg [7:0] in_ends_q;
   reg [7:0] in_rd_data_q;
   reg [3:0] in_banks_q[0:7];
-  reg [7:0] in_link_q[0:7];
-  reg [OPEN_W-1:0] in_open_at_q[0:7];
+  reg [7:0] in_chain_q[0:7];
+  reg [OPEN_W-1:0] in_open_q[0:7];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,35 +212,19 @@ module tbl_axi_out_rsp_scan #(
     in_rd_data_q <= rsp_rd_data;
     for (s = 0; s < 8; s = s + 1) begin
       in_banks_q[s] <= rsp_banks[s];
-      in_link_q[s] <= rsp_link[s];
-      in_open_at_q[s] <= rsp_open_at[s];
+      in_chain_q[s] <= rsp_chain[s];
+      in_open_q[s]  <= rsp_open[s];
     end
   end
 
   wire row_push = in_valid_q && !lc_flush;
   wire [3:0] in_end = in_end_q;
 
-  reg [7:0] in_chain[0:7];
-  reg [2:0] in_last[0:7];
   reg [7:0] in_clash[0:7];
   reg [7:0] in_bad;
   reg in_cut_valid[0:7];
   reg [2:0] in_cut_pos[0:7];
-  reg [OPEN_W-1:0] in_open[0:7];
   always @(*) begin
-    // Walk back from the last slot; a start whose message ends in the row continues the chain
-    for (s = 7; s >= 0; s = s - 1) begin
-      in_chain[s] = 8'd0;
-      in_chain[s][s] = 1'b1;
-      in_last[s] = s[2:0];
-      for (t = s + 1; t < 8; t = t + 1) begin
-        if (in_link_q[s][t]) begin
-          in_chain[s] = in_chain[s] | in_chain[t];
-          in_last[s]  = in_last[t];
-        end
-      end
-    end
-
     // Mark pairs of starts that write one bank of one port; in_clash[t][s] has s before t
     for (t = 0; t < 8; t = t + 1) begin
       for (s = 0; s < 8; s = s + 1) begin
@@ -230,15 +234,10 @@ module tbl_axi_out_rsp_scan #(
       end
     end
 
-    // Take the message left open by a chain from its last start
-    for (s = 0; s < 8; s = s + 1) begin
-      in_open[s] = in_open_at_q[in_last[s]];
-    end
-
     // For a chain from each slot, find the first start that clashes with an earlier one
     for (s = 0; s < 8; s = s + 1) begin
       for (t = 0; t < 8; t = t + 1)
-      in_bad[t] = in_chain[s][t] && ((in_chain[s] & in_clash[t]) != 8'd0);
+      in_bad[t] = in_chain_q[s][t] && ((in_chain_q[s] & in_clash[t]) != 8'd0);
       in_cut_valid[s] = (in_bad != 8'd0);
       in_cut_pos[s]   = 3'd0;
       for (t = 7; t >= 0; t = t - 1) begin
@@ -252,8 +251,8 @@ module tbl_axi_out_rsp_scan #(
   always @(*) begin
     for (f = 0; f < 8; f = f + 1) begin
       in_pre[SLOT_PRE_W*f+:SLOT_PRE_W] = {
-        in_chain[f],
-        in_open[f],
+        in_chain_q[f],
+        in_open_q[f],
         in_ends_q[f],
         in_banks_q[f],
         in_rd_data_q[f],
