@@ -9,7 +9,7 @@ module tb_axi_out;
   localparam int STREAM_WR = 1100;
   localparam int STREAM_RD = 64;
   localparam int TAIL = 8;
-  localparam int LINK_PAIRS = 96;
+  localparam int LINK_PAIRS = 192;
   localparam int LINK_SPAN = 48;
   localparam int MIX = 64;
   localparam int ORDER_GROUPS = 8;
@@ -295,6 +295,8 @@ module tb_axi_out;
   bit link_second;
   int unsigned link_pair;
   int unsigned link_second_at;
+  int unsigned link_writes_before;
+  int unsigned link_reads_before;
   int unsigned stream_made;
   int unsigned drain_rows;
   int unsigned drain_cycles;
@@ -541,6 +543,8 @@ module tb_axi_out;
     link_second = 1'b0;
     link_pair = 0;
     link_second_at = 0;
+    link_writes_before = 0;
+    link_reads_before = 0;
     stream_made = 0;
     drain_rows = 0;
     drain_cycles = 0;
@@ -706,6 +710,8 @@ module tb_axi_out;
     if (tail_on && bursts_done == bursts_total && tail_made == TAIL) begin
       tail_on <= 1'b0;
       link_on <= 1'b1;
+      link_writes_before <= u_dut.g_port[0].u_port.u_wtrk.u_order.u_order_chk.pops_at_link;
+      link_reads_before <= u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link;
       $display("tb_axi_out: cycle %0d, pairs of single pieces on one ID, %0d to %0d cycles apart",
                cycle, 0, LINK_SPAN - 1);
     end
@@ -774,10 +780,11 @@ module tb_axi_out;
   task automatic check_link();
     int unsigned writes;
     int unsigned reads;
-    writes = u_dut.g_port[0].u_port.u_wtrk.u_order.u_order_chk.pops_at_link;
-    reads = u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link;
-    $display("tb_axi_out: %0d write and %0d read pieces left the ready queue as the next was linked",
-             writes, reads);
+    writes = u_dut.g_port[0].u_port.u_wtrk.u_order.u_order_chk.pops_at_link - link_writes_before;
+    reads = u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link - link_reads_before;
+    $display(
+        "tb_axi_out: link phase: %0d write and %0d read pieces left the ready queue as the next was linked (%0d and %0d before it)",
+        writes, reads, link_writes_before, link_reads_before);
     checks++;
     if (writes == 0 || reads == 0) begin
       $error("link phase: a tracker never popped a piece in the cycle its next piece was linked");
