@@ -415,7 +415,12 @@ registered, so the tag reaches the head a cycle after the write at the
 earliest. A link written in the cycle in which it is read is returned by the
 wrapper's bypass, and a link written in the cycle in which the head is popped
 is taken from the write, as it is now. The late pop therefore reaches the RAM
-read address, which adds the macro's setup time (50 ps) to the pop path.
+read address, which adds the macro's setup time (50 ps) to the pop path. If
+that path misses the clock, the state of the entry after the head is read a
+cycle ahead instead. The RAMs are read in every cycle in which the head register
+is valid, because the macros do not hold their output through a cycle without a
+read. A flush frees no tag and leaves the free lists alone, because the pieces
+it completes keep their tags until they retire.
 
 A free list keeps its oldest entries in a three-entry head stage in flops and
 the others in the RAM. The RAM is read at an address held in a flop, whenever

@@ -9,6 +9,8 @@ review of the plan and the requirements, in which nothing was run. The third
 holds the review of four later changes to the architecture, and the fourth the
 review of the read queues and grouped read responses, both made from the
 documents alone. Each says for each case whether the design has been changed.
+The fifth holds the review of the planned move of the outbound tag state into
+two-port RAM, also made from the documents alone.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -384,3 +386,47 @@ row of a group) were corrected.
      - low
      - Key the lists by die as well, or state the limit per peer.
      - not fixed; the endpoint has a single peer
+
+Review of the tag state in two-port RAM
+---------------------------------------
+
+The reviewed change is the move of the outbound trackers' tag fields, next-tag
+links and free lists into ``tbl_ram_2p``, as planned in ``design.rst``. It is
+not built yet. The plan was changed for T2 and T3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The link goes down with 1,024 write tags of a port outstanding. A free
+       list in RAM cannot take every tag back in the flush cycle, so the first
+       AW after the flush gets no tag in its first cycle.
+     - high
+     - None. A flush frees no tag at once: the pieces it completes keep their
+       tags until they retire in AXI order, and a read piece answered before
+       the flush still reads its data from its tag's slot. A fresh-tag counter
+       or free list reset by the flush would hand out tags still in use. Tags
+       come back one per retirement, as they do with the flops.
+     - not a fault of the plan; ``axi_out`` has a flush in mid-traffic, and no
+       test yet makes an access in the first cycle after a flush
+   * - T2
+     - The late pop of the ready queue reaches the RAM read address and adds
+       the macro's setup time to the pop path, which may miss 450 MHz.
+     - medium
+     - Time ``tbl_axi_out`` alone before and after the change. If the pop path
+       misses, read the state of the entry after the head a cycle ahead.
+     - not built
+   * - T3
+     - A head that stays at the head for several cycles while its beats wait
+       would take its fields from a read of an earlier cycle, and the macros
+       do not hold their output after a cycle without a read.
+     - low
+     - Read the tag state RAMs in every cycle in which the head register is
+       valid.
+     - not built
