@@ -378,6 +378,10 @@ instead. A request is not withdrawn in a flush cycle, and its answer is
 dropped with the other answers to requests made before the flush. The five-row queue
 keeps its head row in a register of its own and the four rows behind it in a ring, so
 the parse stage reads the head row from fixed flops and a pop changes only the head.
+The scan stage decodes each slot's length field (where its message ends, what it
+takes of the row and which banks it writes) and walks the chains of message starts
+from the receive buffer's output, before its own input register. Only the bank
+clashes and the cut are left between that register and the queue.
 
 Response order
 ~~~~~~~~~~~~~~
@@ -404,6 +408,51 @@ the queue, so the piece after it is looked up when it is taken and kept in a
 register. Because nothing is searched, a class whose answers
 stall holds back only the IDs whose next piece it carries, and no request
 waits for another class.
+
+Tag state in two-port RAM (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This change is not in the RTL yet and is described here for its review. The
+tracker arrays that are written at one entry and read at another in the same
+cycle move into ``tbl_ram_2p``, which builds each of them as follows:
+
+=============================  ============  ===========  ==========  ========================
+Array (per port)               Size          Written at   Read for    Built from
+=============================  ============  ===========  ==========  ========================
+read tag fields                256 x 26      allocation   next head   2 ``fakeregfile_128x64``
+read next-tag links            256 x 8       append       next head   flops (2,048 bits)
+read tag free list             256 x 8       retire       allocation  flops (2,048 bits)
+write tag fields               1,024 x 7     allocation   next head   8 ``fakeregfile_128x64``
+write next-tag links           1,024 x 10    append       next head   8 ``fakeregfile_128x64``
+write tag free list            1,024 x 10    retire       allocation  8 ``fakeregfile_128x64``
+=============================  ============  ===========  ==========  ========================
+
+The read tag fields are the beat address, size, beat count, ID and last bit,
+and the write tag fields are the ID and last bit. The done, status and waiting
+bits stay in flops, because a flush sets all of them in one cycle and up to
+eight completion lanes write them at once.
+
+The ready queue loads its head register with the entry that the pop selects.
+The same value is the read address of the tag state and link RAMs in every
+cycle, so in the next cycle their outputs hold the state of the head. A tag's
+fields are written in its allocation cycle, and its earliest release is
+registered, so the tag reaches the head a cycle after the write at the
+earliest. A link written in the cycle in which it is read is returned by the
+wrapper's bypass, and a link written in the cycle in which the head is popped
+is taken from the write, as it is now. The late pop therefore reaches the RAM
+read address, which adds the macro's setup time (50 ps) to the pop path. If
+that path misses the clock, the state of the entry after the head is read a
+cycle ahead instead. The RAMs are read in every cycle in which the head register
+is valid, because the macros do not hold their output through a cycle without a
+read. A flush frees no tag and leaves the free lists alone, because the pieces
+it completes keep their tags until they retire.
+
+A free list keeps its oldest entries in a three-entry head stage in flops and
+the others in the RAM. The RAM is read at an address held in a flop, whenever
+the head stage and the reads in flight hold fewer than three entries, so the
+late allocation never reaches the macro and the list hands out one tag per
+cycle. A tag retired into a list whose RAM part is empty is written straight
+into the head stage.
 
 Write class per ID
 ~~~~~~~~~~~~~~~~~~
@@ -695,6 +744,19 @@ status and waiting bits stay in flops because a flush sets every one of them in
 a single cycle and up to eight completion lanes write them at once. The
 next-tag, ID and free-list arrays are written at one tag and read at an
 unrelated tag in the same cycle, which one single-port RAM cannot serve.
+
+The other arrays of the outbound bridge stay in flops for these reasons:
+
+- The response row queue holds five rows of 1,433 bits. The parse stage reads its
+  head from flops in every cycle, and the four rows behind it would fill 4 of the
+  32 words of the smallest register file, so the 32 macros that the width needs
+  would take more area than the flops.
+- The ready queue of each tracker takes up to 11 entries in one cycle.
+- The R output queue (4 x 521 bits), the read tag free list (256 x 8 bits), the
+  tails, classes and worst status per ID (64 entries each), the saved open RAM
+  rows (4 x 512 bits) and each write piece buffer (2,304 bits) are not over
+  4,096 bits. A piece buffer is also written beat by beat at any position and
+  read whole.
 
 The inbound request rows are written as they land and read by the parser's
 next-row selection in the same cycle, so they stay in flops. The burst images
