@@ -30,6 +30,19 @@ module tbl_slot_mon #(
     input logic [NSRC-1:0] desc_next2_valid,
     input logic [NSRC-1:0] arb_popped,
     input logic [NSRC-1:0] arb_ok,
+    input logic arb_room,
+    input logic [1:0] arb_gnt,
+    input logic rp_replay_active,
+
+    // Aligner stages
+    input logic gq_have,
+    input logic fetch_go,
+    input logic fetch_b_want,
+    input logic fetch_b_valid,
+    input logic fetch_c_want,
+    input logic fetch_c_valid,
+    input logic fetch_valid_q,
+    input logic pack_take,
 
     // Receive buffer and credit loop
     input logic [16*13-1:0] rb_occ,
@@ -61,11 +74,24 @@ module tbl_slot_mon #(
     CAUSE_NO_MSG
   } empty_cause_e;
 
+  // Stage that was empty or stalled while a whole message was offered
+  typedef enum logic [2:0] {
+    STAGE_LINK,
+    STAGE_COMMIT,
+    STAGE_EMIT,
+    STAGE_PACK,
+    STAGE_FETCH,
+    STAGE_LEAD,
+    STAGE_GRANT,
+    STAGE_CLOSE
+  } wait_stage_e;
+
   typedef struct packed {
     flit_class_e  flit_class;
     logic [3:0]   msg_slots;
     empty_cause_e cause;
     logic         pending;
+    wait_stage_e  stage;
   } flit_entry_t;
 
   // Counters read by the testbench
@@ -85,6 +111,23 @@ module tbl_slot_mon #(
   // Part of slots_no_msg sent while a whole message or a packed flit was in
   // fact waiting, held back by link-down, a replay round or the packer latency
   longint unsigned slots_no_msg_pending;
+
+  // The same slots by the stage that was empty or stalled when the flit was drawn
+  // or closed
+  longint unsigned slots_wait[8];
+
+  // Cycles of the packer pipeline while a whole message was offered
+  longint unsigned cyc_offered;
+  longint unsigned cyc_no_room;
+  longint unsigned cyc_grants[3];
+  longint unsigned cyc_fetch_rows[4];
+  longint unsigned cyc_b_conflict;
+  longint unsigned cyc_c_conflict;
+  longint unsigned cyc_b_none;
+  longint unsigned cyc_c_none;
+  longint unsigned cyc_pack_stall;
+  longint unsigned cyc_sources[4];
+  longint unsigned replay_rounds;
 
   int failures = 0;
 
@@ -140,6 +183,18 @@ module tbl_slot_mon #(
   assign credit_blocked = msg_queued && !(|arb_ok);
   assign cause_now = !rp_space ? CAUSE_REPLAY_FULL : (credit_blocked ? CAUSE_CREDIT : CAUSE_NO_MSG);
 
+  // Walk the packer back from the commit to the first stage that was short
+  wait_stage_e stage_now;
+  always_comb begin
+    if (!lc_up || lc_flush) stage_now = STAGE_LINK;
+    else if (pk_flit_valid) stage_now = STAGE_COMMIT;
+    else if (align_emit) stage_now = STAGE_EMIT;
+    else if (fetch_valid_q && !pack_take) stage_now = STAGE_PACK;
+    else if (gq_have) stage_now = STAGE_FETCH;
+    else if (!arb_room) stage_now = STAGE_LEAD;
+    else stage_now = STAGE_GRANT;
+  end
+
   // Hold the cause at the cycle the aligner closed the flit on offer
   empty_cause_e close_cause_q;
   logic close_pending_q;
@@ -150,6 +205,48 @@ module tbl_slot_mon #(
     end else if (align_emit) begin
       close_cause_q   <= cause_now;
       close_pending_q <= msg_queued;
+    end
+  end
+
+  // Count the pipeline's cycles while a message was offered
+  int unsigned rows_now, offered_now;
+  always_comb begin
+    rows_now = fetch_go ? 1 + int'(fetch_b_valid) + int'(fetch_c_valid) : 0;
+    offered_now = $countones(offered);
+    if (offered_now > 3) offered_now = 3;
+  end
+
+  logic replay_active_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_offered <= 0;
+      cyc_no_room <= 0;
+      cyc_b_conflict <= 0;
+      cyc_c_conflict <= 0;
+      cyc_b_none <= 0;
+      cyc_c_none <= 0;
+      cyc_pack_stall <= 0;
+      replay_rounds <= 0;
+      replay_active_q <= 1'b0;
+      for (int k = 0; k < 3; k++) cyc_grants[k] <= 0;
+      for (int k = 0; k < 4; k++) cyc_fetch_rows[k] <= 0;
+      for (int k = 0; k < 4; k++) cyc_sources[k] <= 0;
+    end else begin
+      replay_active_q <= rp_replay_active;
+      if (rp_replay_active && !replay_active_q) replay_rounds <= replay_rounds + 1;
+      if (lc_up && !lc_flush && msg_queued) begin
+        cyc_offered <= cyc_offered + 1;
+        if (!arb_room) cyc_no_room <= cyc_no_room + 1;
+        cyc_grants[$countones(arb_gnt)] <= cyc_grants[$countones(arb_gnt)] + 1;
+        cyc_fetch_rows[rows_now] <= cyc_fetch_rows[rows_now] + 1;
+        cyc_sources[offered_now] <= cyc_sources[offered_now] + 1;
+        if (fetch_go && fetch_b_want && !fetch_b_valid) cyc_b_conflict <= cyc_b_conflict + 1;
+        if (fetch_go && fetch_b_valid && fetch_c_want && !fetch_c_valid)
+          cyc_c_conflict <= cyc_c_conflict + 1;
+        if (fetch_go && !fetch_b_want) cyc_b_none <= cyc_b_none + 1;
+        if (fetch_go && fetch_b_valid && !fetch_c_want) cyc_c_none <= cyc_c_none + 1;
+        if (fetch_valid_q && !pack_take) cyc_pack_stall <= cyc_pack_stall + 1;
+      end
     end
   end
 
@@ -165,7 +262,7 @@ module tbl_slot_mon #(
   flit_entry_t commit_entry;
   assign take_new = pk_flit_valid && pk_flit_ready;
   always_comb begin
-    commit_entry = '{CLASS_IDLE, 4'd0, cause_now, msg_queued || pk_flit_valid};
+    commit_entry = '{CLASS_IDLE, 4'd0, cause_now, msg_queued || pk_flit_valid, stage_now};
     case (cm_draw_type)
       FT_DATA: begin
         if (cm_replay_take) commit_entry.flit_class = CLASS_REPLAYED;
@@ -174,6 +271,7 @@ module tbl_slot_mon #(
           commit_entry.msg_slots = kinds_used;
           commit_entry.cause = close_cause_q;
           commit_entry.pending = close_pending_q;
+          commit_entry.stage = STAGE_CLOSE;
         end
       end
       FT_CREDIT, FT_SYNC, FT_INIT: commit_entry.flit_class = CLASS_CONTROL;
@@ -224,6 +322,7 @@ module tbl_slot_mon #(
       slots_replayed <= 0;
       slots_control <= 0;
       slots_no_msg_pending <= 0;
+      for (int k = 0; k < 8; k++) slots_wait[k] <= 0;
     end else if (beat1_sent && fill != 0) begin
       flits <= flits + 1;
       case (sent.flit_class)
@@ -236,7 +335,10 @@ module tbl_slot_mon #(
             CAUSE_CREDIT: slots_credit <= slots_credit + empty_slots;
             default: begin
               slots_no_msg <= slots_no_msg + empty_slots;
-              if (sent.pending) slots_no_msg_pending <= slots_no_msg_pending + empty_slots;
+              if (sent.pending) begin
+                slots_no_msg_pending   <= slots_no_msg_pending + empty_slots;
+                slots_wait[sent.stage] <= slots_wait[sent.stage] + empty_slots;
+              end
             end
           endcase
         end
@@ -307,6 +409,44 @@ module tbl_slot_mon #(
   assign slots_charged = slots_msg + slots_no_msg + slots_credit + slots_replay_full +
       slots_replayed + slots_control;
 
+  // Every held-back slot is charged to one stage
+  longint unsigned slots_wait_sum;
+  always_comb begin
+    slots_wait_sum = 0;
+    for (int k = 0; k < 8; k++) slots_wait_sum += slots_wait[k];
+  end
+
+  a_wait_sum :
+  assert property (@(posedge clk) slots_wait_sum == slots_no_msg_pending)
+  else fail("a_wait_sum");
+
+  // Print the run's totals by cause and by packer stage
+  function automatic string share(longint unsigned part, longint unsigned whole);
+    return $sformatf("%0.2f%%", (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole));
+  endfunction
+
+  final begin
+    longint unsigned total;
+    total = 64'(SLOTS) * flits;
+    $display(
+        "%m: %0d flits, %0d payload slots: messages %0d (%s), replayed flits %0d (%s), control flits %0d (%s), idle with a message waiting %0d (%s), no message %0d (%s), credits %0d (%s), replay window full %0d (%s), %0d replay rounds",
+        flits, total, slots_msg, share(slots_msg, total), slots_replayed, share(
+        slots_replayed, total), slots_control, share(slots_control, total), slots_no_msg_pending,
+        share(slots_no_msg_pending, total), slots_no_msg - slots_no_msg_pending, share(
+        slots_no_msg - slots_no_msg_pending, total), slots_credit, share(slots_credit, total),
+        slots_replay_full, share(slots_replay_full, total), replay_rounds);
+    $display(
+        "%m: slots with a message waiting by stage: link down %0d, commit or replay %0d, emit %0d, pack %0d, fetch %0d, grant lead %0d, grant %0d, idle close %0d",
+        slots_wait[STAGE_LINK], slots_wait[STAGE_COMMIT], slots_wait[STAGE_EMIT],
+        slots_wait[STAGE_PACK], slots_wait[STAGE_FETCH], slots_wait[STAGE_LEAD],
+        slots_wait[STAGE_GRANT], slots_wait[STAGE_CLOSE]);
+    $display(
+        "%m: %0d cycles with a message offered: no grant room %0d, grants 0/1/2 %0d/%0d/%0d, rows fetched 0/1/2/3 %0d/%0d/%0d/%0d, row B bank conflict %0d, row B none %0d, row C bank conflict %0d, row C none %0d, pack stall %0d, sources offering 1/2/3+ %0d/%0d/%0d",
+        cyc_offered, cyc_no_room, cyc_grants[0], cyc_grants[1], cyc_grants[2], cyc_fetch_rows[0],
+        cyc_fetch_rows[1], cyc_fetch_rows[2], cyc_fetch_rows[3], cyc_b_conflict, cyc_b_none,
+        cyc_c_conflict, cyc_c_none, cyc_pack_stall, cyc_sources[1], cyc_sources[2], cyc_sources[3]);
+  end
+
   a_slots_sum :
   assert property (@(posedge clk) slots_charged == 64'(SLOTS) * flits)
   else fail("a_slots_sum");
@@ -342,6 +482,17 @@ bind tbl_link tbl_slot_mon #(
     .desc_next2_valid(u_tx_packer.desc_next2_valid),
     .arb_popped      (u_tx_packer.u_arb.popped_q),
     .arb_ok          (u_tx_packer.u_arb.ok1),
+    .arb_room        (u_tx_packer.grant_room),
+    .arb_gnt         (u_tx_packer.gnt_valid),
+    .rp_replay_active(rp_replay_active),
+    .gq_have         (u_tx_packer.u_align.have0),
+    .fetch_go        (u_tx_packer.u_align.fetch_go),
+    .fetch_b_want    (u_tx_packer.u_align.b_want),
+    .fetch_b_valid   (u_tx_packer.u_align.b_valid),
+    .fetch_c_want    (u_tx_packer.u_align.c_want),
+    .fetch_c_valid   (u_tx_packer.u_align.c_valid),
+    .fetch_valid_q   (u_tx_packer.u_align.fetch_valid_q),
+    .pack_take       (u_tx_packer.u_align.pack_take),
     .rb_occ          (u_rxbuf.rb_occ),
     .rb_occ_shared   (u_rxbuf.rb_occ_shared),
     .cn_free_valid   (cn_free_valid),
