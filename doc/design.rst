@@ -70,8 +70,12 @@ kept as thermometer bits, and the levels are monotone, so the level at that
 count is an AND-OR of the registers.
 
 Up to two messages are granted per cycle, and both debit the tracker in the
-grant cycle. The candidates are ordered in eight tiers by the signs of their
-class and port deficits. The first grant is the lowest candidate of the first
+grant cycle. The candidates are ordered in nine tiers by the signs of their
+class and port deficits and by whether one more quantum would make each
+positive. A class that one quantum does not lift keeps its ports in that same
+order, because a single busy class stays there for long stretches and would
+otherwise hand every port replenish to its lowest source, whatever that
+source's debt. The first grant is the lowest candidate of the first
 tier that has one, and the second is the highest candidate of that tier that
 can take a second grant, unless that is the first grant itself. A second grant
 on one pool needs room for both at their largest size, and a source that can

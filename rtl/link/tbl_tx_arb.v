@@ -102,16 +102,17 @@ module tbl_tx_arb #(
   endfunction
 
   function automatic vc_repl_tier;
-    input [2:0] tier;
+    input [3:0] tier;
     begin
-      vc_repl_tier = tier >= 3'd3;
+      vc_repl_tier = tier >= 4'd3;
     end
   endfunction
 
   function automatic port_repl_tier;
-    input [2:0] tier;
+    input [3:0] tier;
     begin
-      port_repl_tier = tier == 3'd1 || tier == 3'd2 || tier == 3'd4 || tier == 3'd5 || tier == 3'd7;
+      port_repl_tier = tier == 4'd1 || tier == 4'd2 || tier == 4'd4 || tier == 4'd5 ||
+          tier == 4'd7 || tier == 4'd8;
     end
   endfunction
 
@@ -299,7 +300,7 @@ module tbl_tx_arb #(
 
   // Find the picks
   wire [NSRC-1:0] pick1, pick2;
-  wire [2:0] tier1;
+  wire [3:0] tier1;
   wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
   wire s_sh1, s_sh2, s_any2;
   wire [MSG_W-1:0] msg1, msg2;

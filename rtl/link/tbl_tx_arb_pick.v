@@ -20,7 +20,7 @@ module tbl_tx_arb_pick #(
     // Picks and what they draw on
     output reg [NSRC-1:0] pick1,
     output reg [NSRC-1:0] pick2,
-    output reg [2:0] tier1,
+    output reg [3:0] tier1,
     output reg [NVC-1:0] f_vc1,
     output reg [NVC-1:0] f_vc2,
     output reg [NVC-1:0] s_res1,
@@ -37,21 +37,25 @@ module tbl_tx_arb_pick #(
   // Best tier of a source from its deficit bits alone. Both levels positive
   // come first, then a port replenish within a positive class, then a class
   // replenish, then both. Within a replenish, sources that one quantum brings
-  // above zero go first.
-  function automatic [2:0] tier_of;
+  // above zero go first. A class that one quantum does not lift still keeps
+  // its ports in that order (tiers 6 to 8). A single busy class sits there for
+  // long stretches, and a merged last tier would give each port replenish to
+  // the lowest source whatever its debt, driving it to the floor.
+  function automatic [3:0] tier_of;
     input vc_pos;
     input vc_rpos;
     input port_pos;
     input port_rpos;
     begin
-      if (vc_pos && port_pos) tier_of = 3'd0;
-      else if (vc_pos && port_rpos) tier_of = 3'd1;
-      else if (vc_pos) tier_of = 3'd2;
-      else if (vc_rpos && port_pos) tier_of = 3'd3;
-      else if (vc_rpos && port_rpos) tier_of = 3'd4;
-      else if (vc_rpos) tier_of = 3'd5;
-      else if (port_pos) tier_of = 3'd6;
-      else tier_of = 3'd7;
+      if (vc_pos && port_pos) tier_of = 4'd0;
+      else if (vc_pos && port_rpos) tier_of = 4'd1;
+      else if (vc_pos) tier_of = 4'd2;
+      else if (vc_rpos && port_pos) tier_of = 4'd3;
+      else if (vc_rpos && port_rpos) tier_of = 4'd4;
+      else if (vc_rpos) tier_of = 4'd5;
+      else if (port_pos) tier_of = 4'd6;
+      else if (port_rpos) tier_of = 4'd7;
+      else tier_of = 4'd8;
     end
   endfunction
 
@@ -77,7 +81,7 @@ module tbl_tx_arb_pick #(
   // Column s of a matrix holds the sources that come before source s: in a
   // lower tier, in the same tier at a lower index, or in the same tier at a
   // higher index.
-  reg [2:0] tier[0:NSRC-1];
+  reg [3:0] tier[0:NSRC-1];
   reg [NSRC-1:0] lower_tier[0:NSRC-1];
   reg [NSRC-1:0] same_below[0:NSRC-1];
   reg [NSRC-1:0] same_above[0:NSRC-1];
@@ -113,7 +117,7 @@ module tbl_tx_arb_pick #(
   // Gather what the picks draw on
   integer gs, gv;
   always @(*) begin
-    tier1  = 3'd0;
+    tier1  = 4'd0;
     f_vc1  = {NVC{1'b0}};
     f_vc2  = {NVC{1'b0}};
     s_res1 = {NVC{1'b0}};
