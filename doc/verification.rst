@@ -110,6 +110,29 @@ model's own count to within one flit at each end of the window. Otherwise the
 test fails. The peak shared-pool occupancy of each receive buffer is printed
 beside them, counted from reset.
 
+An empty slot sent while a whole message was offered to the arbiter is also
+charged to the first packer stage, walking back from the commit stage, that
+was empty or stalled when the flit was drawn. A part-filled flit that the
+aligner closed on idle is charged to the close. At the end of a run the
+monitor prints its totals since reset, by cause and by stage, and the packer's
+cycles with a message offered: grants per cycle, rows fetched per cycle, the
+fetches cut short by a bank conflict or by too few granted rows, and the
+cycles in which fetched rows waited for room in the open flit.
+
+=========================  ==================================================
+Stage                      Held-back slot charged when
+=========================  ==================================================
+link down                  the link was down or flushing
+commit or replay           the packer had a flit, but a replay round held
+                           the commit stage
+emit                       the aligner completed its flit in the commit cycle
+pack                       fetched rows waited for room in the open flit
+fetch                      granted rows waited for the fetch
+grant lead                 the arbiter was held by the grant lead
+grant                      no granted message waited for the fetch
+idle close                 the aligner closed a part-filled flit on idle
+=========================  ==================================================
+
 Credit overhead
 ~~~~~~~~~~~~~~~
 

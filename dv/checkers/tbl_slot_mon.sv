@@ -425,9 +425,10 @@ module tbl_slot_mon #(
     return $sformatf("%0.2f%%", (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole));
   endfunction
 
+  longint unsigned total;
+  assign total = 64'(SLOTS) * flits;
+
   final begin
-    longint unsigned total;
-    total = 64'(SLOTS) * flits;
     $display(
         "%m: %0d flits, %0d payload slots: messages %0d (%s), replayed flits %0d (%s), control flits %0d (%s), idle with a message waiting %0d (%s), no message %0d (%s), credits %0d (%s), replay window full %0d (%s), %0d replay rounds",
         flits, total, slots_msg, share(slots_msg, total), slots_replayed, share(
