@@ -79,7 +79,18 @@ source's debt. The first grant is the lowest candidate of the first
 tier that has one, and the second is the highest candidate of that tier that
 can take a second grant, unless that is the first grant itself. A second grant
 on one pool needs room for both at their largest size, and a source that can
-take a second grant can also take a first. The tier of each source depends
+take a second grant can also take a first.
+
+When the first grant's tier holds no second candidate, the second grant goes
+to the highest source that can take a second grant and whose class and port
+deficits are both above minus one quantum, unless that is the first grant.
+Such a grant is charged as usual but replenishes no port, because it says
+nothing about the other ports of its class. Its debt stays within one quantum
+and one message, so every port still receives its quantum at each replenish
+and the weights hold. Without it, a tier with a single candidate limits the
+arbiter to one message per cycle. Half of the messages of mixed reads and
+writes are one slot long, so one message per cycle carries about six slots
+against the 7.5 that the link takes. The tier of each source depends
 only on registered deficit bits, so the arbiter orders every pair of sources
 (lower tier, or same tier and lower index) from them while the credit bits are
 formed. Each grant is then one wide AND-OR of the credit bits against that

@@ -302,7 +302,7 @@ module tbl_tx_arb #(
   wire [NSRC-1:0] pick1, pick2;
   wire [3:0] tier1;
   wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
-  wire s_sh1, s_sh2, s_any2;
+  wire s_sh1, s_sh2, s_any2, s_ride2;
   wire [MSG_W-1:0] msg1, msg2;
 
   tbl_tx_arb_pick #(
@@ -332,6 +332,7 @@ module tbl_tx_arb #(
       .s_sh1    (s_sh1),
       .s_sh2    (s_sh2),
       .s_any2   (s_any2),
+      .s_ride2  (s_ride2),
       .msg1     (msg1),
       .msg2     (msg2)
   );
@@ -350,11 +351,13 @@ module tbl_tx_arb #(
   wire pool2 = s_sh2;
 
   // Replenish a level when a pick had to reach below its positive tiers; skip
-  // the cycle after a replenish because the positive bits lag by one cycle
+  // the cycle after a replenish because the positive bits lag by one cycle. A
+  // second grant from a later tier says nothing about its own class's ports, so
+  // it replenishes none.
   wire repl_vc_d = ~gnt_repl_vc_q & grant1 & vc_repl_tier(tier1);
   wire repl_port = port_repl_tier(tier1);
   wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
-      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
+      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & ~s_ride2 & repl_port}} & f_vc2));
 
   wire [SRC_W-1:0] src1 = msg1[16+:SRC_W];
   wire [SRC_W-1:0] src2 = msg2[16+:SRC_W];

@@ -30,6 +30,7 @@ module tbl_tx_arb_pick #(
     output reg s_sh1,
     output reg s_sh2,
     output reg s_any2,
+    output reg s_ride2,
     output reg [MSG_W-1:0] msg1,
     output reg [MSG_W-1:0] msg2
 );
@@ -105,13 +106,30 @@ module tbl_tx_arb_pick #(
   // second grant, unless that is the first grant itself. A source that can take
   // a second grant can take a first (ok2 implies ok1), so every candidate for a
   // second grant in the first grant's tier lies in that tier's first-grant set.
-  integer ks;
+  //
+  // When that tier has no second candidate, the second grant goes to the
+  // highest source that can take one and whose class and port are each within
+  // one quantum of positive, unless that is the first grant. Its debt then
+  // stays within one quantum and one message, so the weights hold, while the
+  // link is not left waiting on one grant per cycle.
+  reg [NSRC-1:0] same2, ride_ok, ride;
+  reg [NSRC-1:0] index_above[0:NSRC-1];
+  reg any_same2;
+  integer ks, ka;
   always @(*) begin
     for (ks = 0; ks < NSRC; ks = ks + 1) begin
-      pick1[ks] = ok1[ks] & ~|(ok1 & (lower_tier[ks] | same_below[ks]));
-      pick2[ks] = ok2[ks] & ~|(ok1 & lower_tier[ks]) & ~|(ok2 & same_above[ks]) &
-          |(ok1 & same_below[ks]);
+      for (ka = 0; ka < NSRC; ka = ka + 1) index_above[ks][ka] = ka > ks;
     end
+    ride_ok = ok2 & vrpos & prpos;
+    for (ks = 0; ks < NSRC; ks = ks + 1) begin
+      pick1[ks] = ok1[ks] & ~|(ok1 & (lower_tier[ks] | same_below[ks]));
+      same2[ks] = ok2[ks] & ~|(ok1 & lower_tier[ks]) & ~|(ok2 & same_above[ks]) &
+          |(ok1 & same_below[ks]);
+      ride[ks] = ride_ok[ks] & ~|(ride_ok & index_above[ks]) & ~pick1[ks];
+    end
+    any_same2 = |same2;
+    s_ride2 = ~any_same2 & |ride;
+    pick2 = any_same2 ? same2 : ride;
   end
 
   // Gather what the picks draw on
