@@ -1000,6 +1000,136 @@ module tb_axi_in;
     src_ready_pct = '{90, 90, 90, 90};
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Full read list of a stalled class
+  // ---------------------------------------------------------------------------
+
+  // Count reads issued to HBM per class
+  int frl_ar[4] = '{0, 0, 0, 0};
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready) frl_ar[m_axi_arid[1:0]]++;
+  end
+
+  // Fill the read list of one port and class, stalled at HBM with CLASS_LIMIT 1, with the
+  // port's 256 reads, then send reads and writes of the other classes. Their reads come
+  // from the other ports, because the requester has no read tag of the full port left.
+  localparam int FRL_CLASS = 1;
+  localparam int FRL_PORT = 0;
+  task automatic full_read_list();
+    int issued;
+    int held;
+    int left;
+    int t;
+    $display("tb_axi_in: full read list of a class stalled at HBM");
+    req_ready_pct = 100;
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    link_half_slots = 16;
+    cfg_class_limit[9*FRL_CLASS+:9] = 9'd1;
+    hbm_slow_class = FRL_CLASS;
+    hbm_slow_lat = 12000;
+    issued = frl_ar[FRL_CLASS];
+    for (int i = 0; i < 256; i++) begin
+      send_msg(1'b1, 2'(FRL_CLASS), 2'(FRL_PORT), region(1'b1, 2'(FRL_CLASS), 2'(FRL_PORT)
+               ) | 48'(256 * i), 4, 1'b0, 1'b0);
+    end
+    repeat (2000) @(posedge clk);
+
+    // Check that the list holds the VC, with its reads neither all parsed nor issued
+    held = msg_slots[FRL_CLASS][0] + msg_slots[FRL_CLASS][1] - freed[FRL_CLASS][0] -
+        freed[FRL_CLASS][1];
+    issued = frl_ar[FRL_CLASS] - issued;
+    $display("tb_axi_in:   %0d of 256 reads issued, %0d request slots of VC %0d not parsed",
+             issued, held, FRL_CLASS);
+    check(held > 0 && issued <= 1, $sformatf(
+          "full read list not reached: %0d reads issued, %0d slots not parsed", issued, held));
+
+    // Send the other classes and wait for their answers
+    n_resp_class = '{0, 0, 0, 0};
+    for (int i = 0; i < 400; i++) begin
+      bit [1:0] vc;
+      bit [1:0] port;
+      bit read;
+      vc = 2'($urandom_range(2));
+      if (vc == 2'(FRL_CLASS)) vc = 2'd3;
+      read = (i % 2 == 0);
+      port = read ? 2'($urandom_range(3, 1)) : 2'($urandom());
+      send_msg(read, vc, port, region(read, vc, port) | 48'(256 * (i + 1)), 4, 1'b0, 1'b0);
+    end
+    t = 0;
+    do begin
+      repeat (100) @(posedge clk);
+      t += 100;
+      left = 0;
+      for (int p = 0; p < 4; p++)
+      for (int c = 0; c < 4; c++)
+      if (c != FRL_CLASS) left += exp_wr[p][c].size() + exp_rd[p][c].size();
+    end while (left > 0 && t < 6000);
+    $display("tb_axi_in:   other classes answered %0d %0d %0d in %0d cycles, %0d left",
+             n_resp_class[0], n_resp_class[2], n_resp_class[3], t, left);
+    check(n_resp_class[FRL_CLASS] == 0, "the stalled class answered");
+    if (left > 0) begin
+      known_issues++;
+      $display("tb_axi_in:   KNOWN ISSUE: a full read list of class %0d stops the other classes",
+               FRL_CLASS);
+    end
+
+    // Release the class and drain
+    cfg_class_limit = {4{9'd256}};
+    hbm_slow_class  = -1;
+    drain("full read list", 60000);
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{90, 90, 90, 90};
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Four ports of one class alternating
+  // ---------------------------------------------------------------------------
+
+  // Stream 64 B writes of four ports of one class, port by port, so that their blocks fill
+  // together and every message needs another open burst, and compare the write rate at HBM
+  // with line rate
+  task automatic alternating_ports_rate(input int count);
+    int next[4];
+    real slot_rate;
+    real write_rate;
+    $display("tb_axi_in: four ports of one class alternating");
+    next = '{0, 0, 0, 0};
+    meas_first = -1;
+    meas_first_w = -1;
+    meas_first_rsp = -1;
+    meas_last_take = 0;
+    meas_last_w = 0;
+    meas_slots = 0;
+    meas_rows = 0;
+    meas_w_bytes = 0;
+    meas_w_beats = 0;
+    meas_bursts = 0;
+    repeat (20) @(posedge clk);
+    meas_on = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      bit [1:0] port;
+      port = 2'(i % 4);
+      send_msg(1'b0, 2'd2, port, region(1'b0, 2'd2, port) | 48'(64 * next[port]), 4, 1'b0, 1'b0);
+      next[port]++;
+    end
+    drain("four ports alternating", 40000);
+    meas_on = 1'b0;
+    slot_rate = per_cycle(meas_slots, meas_first, meas_last_take);
+    write_rate = per_cycle(meas_w_bytes / 64, meas_first_w, meas_last_w);
+    $display("tb_axi_in:   %0d writes, %0.2f slots per cycle taken, %0.3f writes per cycle issued",
+             count, slot_rate, write_rate);
+    $display("tb_axi_in:   write rate %0.1f%% of line rate, %0d HBM bursts",
+             100.0 * write_rate / LINE_MSGS, meas_bursts);
+    check(real'(count) / real'(meas_bursts > 0 ? meas_bursts : 1) >= 3.5, $sformatf(
+          "four ports alternating: %0d HBM bursts for %0d writes", meas_bursts, count));
+    if (write_rate < RATE_MIN * LINE_MSGS) begin
+      known_issues++;
+      $display("tb_axi_in:   KNOWN ISSUE: four ports alternating issue below 90%% of line rate");
+    end
+  endtask
+
   // Stream 128 and 256 B reads of one class and port, and compare the response slots
   // with line rate
   task automatic measure_read_sizes(input int count);
@@ -1176,6 +1306,7 @@ module tb_axi_in;
     measure_stream("reads, four classes", 1'b1, 4, 1, 2000);
     measure_stream("reads, one class from four ports interleaved", 1'b1, 1, 4, 2000, 1);
     measure_read_sizes(600);
+    alternating_ports_rate(2000);
     check_memory("stream");
 
     // Class limit and a stalled response class
@@ -1226,6 +1357,7 @@ module tb_axi_in;
     check_memory("stalled class");
 
     weighted_reads();
+    full_read_list();
 
     // Flushes while rows are in flight from the receive buffer
     $display("tb_axi_in: flush under traffic");
