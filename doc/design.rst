@@ -436,14 +436,25 @@ A row that lands in the cycle it is needed is taken from the buffer's response
 directly, and that choice is also made ahead of the parse result.
 
 ``tbl_axi_in_req`` parses up to two headers per cycle from one VC and merges
-them into the open bursts of ``tbl_axi_in_open`` (see below). The join, open
-and close decisions are made for each of the eight slots where the first
-header may start, from flops, and the position of the first header, added from
-the open message's remaining count, selects one of them. It stays on a VC for 16 cycles while other
-VCs have rows, and leaves it at a message boundary from a cycle in which it
-parses, so a turn costs no cycle. ``tbl_axi_in_img`` takes the parser's slot
-positions one cycle later and writes the data and strobe slots into the
-2,048-bit image of their burst.
+them into the open bursts of ``tbl_axi_in_open`` (see below). Its
+``tbl_axi_in_take`` makes the join, open and close decisions for each of the
+eight slots where the first header may start, from flops, together with the
+state the parser carries into the next cycle, and the position of the first
+header, added from the open message's remaining count, selects one of them.
+The decode gives the position of each header's next header one-hot, so the
+second header of every start slot is selected without a wide multiplexer, and
+the match of each open burst's class with the parser's VC is kept in a flop
+that is set for the next VC as the parser moves. ``tbl_axi_in_steer`` works out
+the burst position of every slot of the row from the header positions alone,
+and the decisions only gate its data bits. The parser stays on a VC for 16
+cycles while other VCs have rows, and leaves it at a message boundary from a
+cycle in which it parses, so a turn costs no cycle. It parses through a flush,
+because every result that leaves it is either gated by the flush or dropped by
+it. ``tbl_axi_in_img`` takes the parser's slot positions one cycle later and
+writes the data and strobe slots into the 2,048-bit image of their burst. A
+closing burst leaves the parser with its message list as it stood before the
+cycle, because only the first header can append to a burst that closes in the
+same cycle, and the image stage adds that message.
 
 Closed write bursts enter the issue queue of ``tbl_axi_in_issue`` as they
 close. Closed read bursts wait in the read queues of ``tbl_axi_in_rdq`` (see
@@ -610,6 +621,43 @@ one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
 50.00% of the response bytes over 20,000 cycles. At most 31 request slots wait
 in the receive buffer meanwhile, so the request VCs keep draining with about
 900 reads queued.
+
+Proposed changes
+~~~~~~~~~~~~~~~~
+
+The two changes below are drafts. Neither is built, and neither has had its
+independent review yet, so the rest of this chapter still describes the design
+as built. The ``axi_in`` unit test reaches both cases and lists each as a known
+issue until its change is built.
+
+**Room of the read lists.** Today the parser opens a read burst only while every
+port's RAM has at least eight free entries. One class stalled at HBM can
+therefore fill one port's RAM and stop the reads of every port and class, and
+the VCs of the other classes stop at their next read header, their writes
+included (case Q2 of the design review). In the proposed design, the read queues
+give the parser the free entries of each port's RAM, and a read header of port
+``p`` is taken only while port ``p`` has more free entries than it has read
+bursts open or closing. A header that finds no room is not taken, so the parser
+leaves its VC after the stalled cycle as it does for a write that finds no
+transaction index. Only the VC of the header's own class waits, and reads of
+the other ports go on. One requester has at most 256 reads of a port
+outstanding, so with a single peer the check never fails and the port's list
+can hold every read of the port, as the weighted reads above need. Behind a
+switch several peers can together send more than 256 reads of a port, and a
+full port then holds the VC of every class that sends it a read (case Q6).
+
+**Close and open rate.** When four ports of one class alternate message by
+message, their 256-byte blocks fill together, so four bursts close within
+about three cycles. Each close waits for room in the write data queue, which
+holds two bursts, and the header behind it waits with it. The bridge then
+reaches about 76% of the write rate (``axi_in``, four ports of one class
+alternating). In the proposed design a burst whose block is full (end slot 16)
+or that holds 16 messages is closed from flops in the next cycle in which the
+issue queue has room, ahead of the idle timer, like a timer close. The header
+of the source's next block then only opens a burst and never waits for queue
+room. To keep the parser going while full bursts wait for room, the write data
+queue holds four bursts instead of two. The figure to reach is 90% of line rate
+in the same test.
 
 Storage
 -------

@@ -352,8 +352,8 @@ row of a group) were corrected.
        so every request VC stops, writes of other classes included.
      - medium
      - Check the free entries of the header's own port against that port's
-       open read bursts.
-     - not fixed; no test yet
+       open read bursts (drafted in the design, not built).
+     - not fixed; ``axi_in`` reaches the case and lists it as a known issue
    * - Q3
      - ``CLASS_LIMIT`` 8 and writes of the class opening one per cycle: each
        freed transaction index is taken by the next write, and a read, which

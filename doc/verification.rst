@@ -222,7 +222,8 @@ Test                  What it checks
                       of order, FIXED, flush, a port holding RREADY low
 ``axi_out_drain``     response rows drained at one row per cycle
 ``axi_in``            merging within a 256-byte block, class limits, staging,
-                      responses, flush
+                      responses, flush, the write rate of four ports of one class
+                      that alternate, a full read list of a class stalled at HBM
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================

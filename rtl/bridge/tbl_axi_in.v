@@ -60,7 +60,7 @@ module tbl_axi_in (
   wire [3:0] ib_unused_avail = rb_vc_avail[7:4];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam integer DEC_W = 20;
+  localparam integer DEC_W = 28;
 
   wire [1023:0] hd_row;
   wire [8*DEC_W-1:0] hd_dec;
@@ -117,6 +117,9 @@ module tbl_axi_in (
   wire [4:0] pa_end;
   wire [4:0] pa_nmsg;
   wire [303:0] pa_msgs;
+  wire pa_ins;
+  wire [3:0] pa_ins_at;
+  wire [18:0] pa_ins_msg;
   wire bq_valid;
   wire bq_pend;
   wire bq_read;
@@ -277,7 +280,10 @@ module tbl_axi_in (
       .pa_start     (pa_start),
       .pa_end       (pa_end),
       .pa_nmsg      (pa_nmsg),
-      .pa_msgs      (pa_msgs)
+      .pa_msgs      (pa_msgs),
+      .pa_ins       (pa_ins),
+      .pa_ins_at    (pa_ins_at),
+      .pa_ins_msg   (pa_ins_msg)
   );
 
   tbl_axi_in_img u_img (
@@ -312,6 +318,9 @@ module tbl_axi_in (
       .pa_end(pa_end),
       .pa_nmsg(pa_nmsg),
       .pa_msgs(pa_msgs),
+      .pa_ins(pa_ins),
+      .pa_ins_at(pa_ins_at),
+      .pa_ins_msg(pa_ins_msg),
       .rq_abort2_valid(rq_abort2_valid),
       .rq_abort2_class(rq_abort2_class),
       .rq_abort2_read(rq_abort2_read),

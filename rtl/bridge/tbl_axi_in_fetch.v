@@ -1,7 +1,7 @@
 // Inbound bridge receive buffer consumer
 
 module tbl_axi_in_fetch #(
-    parameter integer DEC_W = 20
+    parameter integer DEC_W = 28
 ) (
     input wire clk,
     input wire rst_n,
@@ -177,6 +177,7 @@ module tbl_axi_in_fetch #(
   reg [5:0] ld_epos_w;
   reg [2:0] ld_at;
   reg ld_cont;
+  reg [7:0] ld_nx;
   reg [63:0] ld_join;
   integer k;
   integer j;
@@ -208,11 +209,14 @@ module tbl_axi_in_fetch #(
       end
     end
 
-    // Mark headers whose next header in the row continues the same burst
+    // Mark headers whose next header in the row continues the same burst, and give the
+    // next header's position one-hot
     for (k = 0; k < 8; k = k + 1) begin
-      ld_at = ld_next[k][2:0];
+      ld_at   = ld_next[k][2:0];
       ld_cont = (ld_next[k] < 5'd8) && ld_join[{k[2:0], ld_at}];
+      for (j = 0; j < 8; j = j + 1) ld_nx[j] = (ld_next[k] == j[4:0]);
       ld_dec[DEC_W*k+:DEC_W] = {
+        ld_nx,
         ld_cont,
         ld_ok[k],
         ld_partial[k],
@@ -320,8 +324,9 @@ module tbl_axi_in_fetch #(
   wire [1:0] cd_rd = rq_rd_q[pr_vc];
   wire [3:0] cd_near = hd_valid_q ? {pr_vc, cd_rd + 2'd1} : {pr_vc, cd_rd};
   wire [3:0] cd_other = {pr_other_vc, rq_rd_q[pr_other_vc]};
-  wire cd_move = (pr_vc_next != pr_vc) && !lc_flush;
-  wire cd_pop = pr_pop && !lc_flush;
+  // Load the head row without the flush, which only clears its valid bit
+  wire cd_move = (pr_vc_next != pr_vc);
+  wire cd_pop = pr_pop;
 
   // Take a row that lands in this cycle straight from the buffer's response
   wire by_other = rq_push && (ld_idx == cd_other);

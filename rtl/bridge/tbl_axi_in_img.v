@@ -32,6 +32,9 @@ module tbl_axi_in_img (
     input wire [4:0] pa_end,
     input wire [4:0] pa_nmsg,
     input wire [303:0] pa_msgs,
+    input wire pa_ins,
+    input wire [3:0] pa_ins_at,
+    input wire [18:0] pa_ins_msg,
     output wire rq_abort2_valid,
     output wire [1:0] rq_abort2_class,
     output wire rq_abort2_read,
@@ -90,6 +93,9 @@ module tbl_axi_in_img (
   reg [4:0] sb_end_q;
   reg [4:0] sb_nmsg_q;
   reg [MSG_W*MAX_MSGS-1:0] sb_msgs_q;
+  reg sb_ins_q;
+  reg [3:0] sb_ins_at_q;
+  reg [MSG_W-1:0] sb_ins_msg_q;
 
   integer j;
   integer k;
@@ -144,6 +150,9 @@ module tbl_axi_in_img (
     sb_end_q <= pa_end;
     sb_nmsg_q <= pa_nmsg;
     sb_msgs_q <= pa_msgs;
+    sb_ins_q <= pa_ins;
+    sb_ins_at_q <= pa_ins_at;
+    sb_ins_msg_q <= pa_ins_msg;
   end
 
   // Shift strobe slots into place
@@ -234,7 +243,16 @@ module tbl_axi_in_img (
   // Release the closed burst's reservation on a flush
   assign rq_abort2_valid = lc_flush && sb_close_q;
   assign rq_abort2_class = sb_class_q;
-  assign rq_abort2_read = sb_read_q;
+  assign rq_abort2_read  = sb_read_q;
+
+  // Add the message that the first header appended in the cycle of the close
+  reg [MSG_W*MAX_MSGS-1:0] sb_msg_list;
+  always @* begin
+    sb_msg_list = sb_msgs_q;
+    for (j = 0; j < MAX_MSGS; j = j + 1) begin
+      if (sb_ins_q && (sb_ins_at_q == j[3:0])) sb_msg_list[MSG_W*j+:MSG_W] = sb_ins_msg_q;
+    end
+  end
 
   // Send the closed burst
   assign bq_valid = sb_close_q && !lc_flush;
@@ -248,7 +266,7 @@ module tbl_axi_in_img (
   assign bq_start = sb_start_q;
   assign bq_end = sb_end_q;
   assign bq_nmsg = sb_nmsg_q;
-  assign bq_msgs = sb_msgs_q;
+  assign bq_msgs = sb_msg_list;
   assign bq_data = img_old_data[sb_close_slot_q];
   assign bq_strb = img_old_strb[sb_close_slot_q];
 

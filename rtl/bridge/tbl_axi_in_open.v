@@ -56,6 +56,7 @@ module tbl_axi_in_open (
     output wire [4:0] cl_end,
     output wire [4:0] cl_nmsg,
     output wire [303:0] cl_msgs,
+    output wire [3:0] cl_at,
     output wire [11:0] ab_cls,
     output wire [15:0] ab_rows
 );
@@ -130,7 +131,8 @@ module tbl_axi_in_open (
     end
   end
 
-  assign tc_valid = tc_any && !lc_flush;
+  // Leave the flush out of the timer close, since the parser gates its close with it
+  assign tc_valid = tc_any;
   assign tc_slot  = tc_pick;
 
   // Append headers to the open bursts
@@ -223,7 +225,9 @@ module tbl_axi_in_open (
   assign ab_cls = lc_flush ? ab_cls_sum : 12'd0;
   assign ab_rows = lc_flush ? ab_rows_sum : 16'd0;
 
-  // Present the closing burst with this cycle's appends
+  // Present the closing burst with this cycle's appends, except its messages. Only the first
+  // header can append to a closing burst, and the image stage adds that message at cl_at, a
+  // cycle later, which keeps the append decisions off the wide message select.
   assign cl_mask_old = o_mask;
   assign cl_read = bu_read_q[cl_slot];
   assign cl_class = bu_class_q[cl_slot];
@@ -234,6 +238,7 @@ module tbl_axi_in_open (
   assign cl_start = bu_start_q[cl_slot];
   assign cl_end = o_end[cl_slot];
   assign cl_nmsg = o_nmsg[cl_slot];
-  assign cl_msgs = o_msgs[cl_slot];
+  assign cl_msgs = bu_msgs_q[cl_slot];
+  assign cl_at = bu_nmsg_q[cl_slot][3:0];
 
 endmodule

@@ -1,7 +1,7 @@
 // Inbound bridge request parser
 
 module tbl_axi_in_req #(
-    parameter integer DEC_W = 20
+    parameter integer DEC_W = 28
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,7 +60,10 @@ module tbl_axi_in_req #(
     output wire [3:0] pa_start,
     output wire [4:0] pa_end,
     output wire [4:0] pa_nmsg,
-    output wire [303:0] pa_msgs
+    output wire [303:0] pa_msgs,
+    output wire pa_ins,
+    output wire [3:0] pa_ins_at,
+    output wire [18:0] pa_ins_msg
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -74,6 +77,7 @@ module tbl_axi_in_req #(
   localparam integer TURN_CYCLES = 16;
 
   reg [1:0] pr_vc_q;
+  reg [3:0] pr_mine_q;
 
 
   // ---------------------------------------------------------------------------
@@ -133,7 +137,8 @@ module tbl_axi_in_req #(
   wire pr_at_boundary = (pr_rem_q == 5'd0);
   wire pr_turn_over = (pr_turn_q == TURN_CYCLES[3:0] - 4'd1);
   wire pr_switch = pr_at_boundary && pr_other && (!pr_has_row || pr_stall_q);
-  wire pr_run = pr_has_row && !pr_switch && !lc_flush;
+  // Parse through a flush, since every result that leaves is gated by it or dropped by it
+  wire pr_run = pr_has_row && !pr_switch;
 
   // ---------------------------------------------------------------------------
   // Decode every slot as a header
@@ -141,13 +146,9 @@ module tbl_axi_in_req #(
 
   reg [7:0] hd_read;
   reg [7:0] hd_write;
-  reg [7:0] hd_skip;
   reg [7:0] hd_partial;
   reg [7:0] hd_ok;
-  reg [7:0] hd_cont;
   reg [7:0] hd_pool;
-  reg [7:0] hd_join;
-  reg [1:0] hd_slot[0:7];
   reg [4:0] hd_len[0:7];
   reg [4:0] hd_ext[0:7];
   reg [1:0] hd_nstrb[0:7];
@@ -161,7 +162,10 @@ module tbl_axi_in_req #(
   reg [39:0] hd_blk[0:7];
   reg [9:0] hd_tag[0:7];
   reg [15:0] hd_mask[0:7];
+  // Leave the burst continuation and next position to the takes
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [DEC_W-1:0] hd_slot_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [127:0] hd;
   integer k;
   integer b;
@@ -176,8 +180,6 @@ module tbl_axi_in_req #(
       hd_write[k] = hd_slot_dec[16];
       hd_partial[k] = hd_slot_dec[17];
       hd_ok[k] = hd_slot_dec[18];
-      hd_cont[k] = hd_slot_dec[19];
-      hd_skip[k] = !hd_read[k] && !hd_write[k];
       hd_len[k] = hd[TBL_H_LEN_LSB+:5];
       hd_ext[k] = hd_read[k] ? hd[TBL_H_RLEN_LSB+:5] : hd[TBL_H_LEN_LSB+:5];
       hd_nstrb[k] = hd[TBL_H_PARTIAL] ? ((hd_len[k] > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
@@ -189,21 +191,6 @@ module tbl_axi_in_req #(
       hd_blk[k] = hd[TBL_H_ADDR_LSB+8+:40];
       hd_tag[k] = hd[TBL_H_TAG_LSB+:10];
 
-      // Compare with every open burst at once, then pick, to keep the lookup off the compare
-      hd_slot[k] = bs_victim;
-      hd_join[k] = 1'b0;
-      for (b = NSLOT - 1; b >= 0; b = b - 1) begin
-        if (bs_open[b] && (bs_port[2*b+:2] == hd_port[k]) && (bs_class[2*b+:2] == pr_vc_q)) begin
-          hd_slot[k] = b[1:0];
-        end
-        if (bs_open[b] && (bs_port[2*b+:2] == hd_port[k]) && (bs_class[2*b+:2] == pr_vc_q) &&
-            !bs_partial[b] && (hd_read[k] == bs_read[b]) && (hd_die[k] == bs_die[8*b+:8]) &&
-            (hd_blk[k] == bs_blk[40*b+:40]) && ({1'b0, hd_spos[k]} == bs_end[5*b+:5]) &&
-            (bs_nmsg[5*b+:5] != MAX_MSGS[4:0])) begin
-          hd_join[k] = 1'b1;
-        end
-      end
-      hd_join[k] = hd_join[k] && !hd_skip[k] && hd_ok[k] && !hd_partial[k];
       for (b = 0; b < 16; b = b + 1) begin
         hd_mask[k][b] = hd_write[k] && !hd_partial[k] && hd_ok[k] && (b >= hd_spos[k]) &&
             (b < hd_epos[k]);
@@ -215,10 +202,11 @@ module tbl_axi_in_req #(
   // Take up to two headers per cycle
   // ---------------------------------------------------------------------------
 
-  // Locate the headers in the row
+  // Locate the headers from the head row alone. Only what leaves the parser is gated with
+  // the VC switch, which keeps the search for another VC off the selections.
   wire [3:0] pa_avail = pr_end - {1'b0, pr_fst};
   wire [5:0] pa_p1 = {3'd0, pr_fst} + {1'b0, pr_rem_q};
-  wire pa_h1 = pr_run && ({1'b0, pr_rem_q} < {2'd0, pa_avail});
+  wire pa_h1 = pr_has_row && ({1'b0, pr_rem_q} < {2'd0, pa_avail});
   wire [2:0] pa_i1 = pa_p1[2:0];
   wire [5:0] pa_p2 = {1'b0, hd_next[pa_i1]};
   wire pa_h2 = pa_h1 && (pa_p2 < {2'd0, pr_end});
@@ -228,7 +216,7 @@ module tbl_axi_in_req #(
   // Count strobe slots still due
   wire [1:0] pa_cs = (pr_strb_left_q == 2'd0) ? 2'd0 :
       ((pr_strb_left_q == 2'd2) && (pa_avail == 4'd1)) ? 2'd1 : pr_strb_left_q;
-  wire pa_cs_any = pr_run && (pa_cs != 2'd0);
+  wire pa_cs_any = pr_has_row && (pa_cs != 2'd0);
 
   // Check queue room behind a pending close
   wire pa_bq_rd = (bq_free > {2'd0, bq_pend});
@@ -236,104 +224,140 @@ module tbl_axi_in_req #(
 
   // Decide the takes for every slot the first header may sit in, from flops, while the
   // position of the first header is added. The position then selects one of eight.
-  reg [7:0] pc_m1;
-  reg [7:0] pc_open1;
-  reg [7:0] pc_close1;
-  reg [7:0] pc_take1;
-  reg [7:0] pc_m2_old;
-  reg [7:0] pc_m2_new;
-  reg [7:0] pc_m2_other;
-  reg [7:0] pc_open2;
-  reg [7:0] pc_close2;
-  reg [7:0] pc_take2;
-  reg [7:0] pc_pop;
-  reg [7:0] pc_done;
-  reg [5:0] pc_e[0:7];
-  reg [5:0] pc_p2;
-  reg [5:0] pc_p3;
-  reg [2:0] pc_i2;
-  reg pc_h2;
-  reg [1:0] pc_s1;
-  reg [1:0] pc_s2;
-  reg pc_tc1;
-  reg pc_tc2;
-  reg pc_res1;
-  reg pc_res2;
-  reg pc_new1;
-  reg pc_new2;
-  reg pc_same_slot;
-  reg pc_same12;
-  reg pc_shut2;
-  reg pc_ok1;
-  reg pc_ok2;
-  integer c;
+  wire [15:0] tk_slot;
+  wire [7:0] tk_m1;
+  wire [7:0] tk_open1;
+  wire [7:0] tk_close1;
+  wire [7:0] tk_take1;
+  wire [7:0] tk_m2_old;
+  wire [7:0] tk_m2_new;
+  wire [7:0] tk_m2_other;
+  wire [7:0] tk_open2;
+  wire [7:0] tk_close2;
+  wire [7:0] tk_take2;
+  wire [7:0] tk_pop;
+  wire [7:0] tk_done;
+  wire [47:0] tk_e;
+  wire [23:0] tk_last;
+  wire [39:0] tk_rem;
+  wire [15:0] tk_strb_left;
+  wire [7:0] tk_strb_idx;
+  wire [39:0] tk_dpos;
+
+  tbl_axi_in_take #(
+      .DEC_W(DEC_W)
+  ) u_take (
+      .hd_row      (pr_row),
+      .hd_dec      (hd_dec),
+      .hd_end      (pr_end),
+      .bs_open     (bs_open),
+      .bs_mine     (pr_mine_q),
+      .bs_read     (bs_read),
+      .bs_partial  (bs_partial),
+      .bs_port     (bs_port),
+      .bs_die      (bs_die),
+      .bs_blk      (bs_blk),
+      .bs_end      (bs_end),
+      .bs_nmsg     (bs_nmsg),
+      .bs_victim   (bs_victim),
+      .tc_valid    (tc_valid),
+      .tc_slot     (tc_slot),
+      .room_rd     (rq_idx_ok_rd),
+      .room_wr     (rq_class_ok[pr_vc_q] && rq_idx_ok_wr),
+      .room_bq_rd  (pa_bq_rd),
+      .room_bq_wr  (pa_bq_wr),
+      .strb_due    (pa_cs_any),
+      .tk_slot     (tk_slot),
+      .tk_m1       (tk_m1),
+      .tk_open1    (tk_open1),
+      .tk_close1   (tk_close1),
+      .tk_take1    (tk_take1),
+      .tk_m2_old   (tk_m2_old),
+      .tk_m2_new   (tk_m2_new),
+      .tk_m2_other (tk_m2_other),
+      .tk_open2    (tk_open2),
+      .tk_close2   (tk_close2),
+      .tk_take2    (tk_take2),
+      .tk_pop      (tk_pop),
+      .tk_done     (tk_done),
+      .tk_e        (tk_e),
+      .tk_last     (tk_last),
+      .tk_rem      (tk_rem),
+      .tk_strb_left(tk_strb_left),
+      .tk_strb_idx (tk_strb_idx),
+      .tk_dpos     (tk_dpos)
+  );
+
+  // Select the decisions of the first header's slot with a one-hot position, so the late
+  // decisions pass through an AND-OR rather than a multiplexer tree
+  reg [7:0] pa_hot1;
+  reg pa_m1;
+  reg pa_open1;
+  reg pa_take1;
+  reg pa_m2_old;
+  reg pa_m2_new;
+  reg pa_m2_other;
+  reg pa_open2;
+  reg pa_take2;
+  reg pa_shut;
+  reg pa_hit_pop;
+  reg pa_hit_done;
+  reg [5:0] pa_hit_e;
+  reg [2:0] pa_hit_last;
+  reg [4:0] pa_hit_rem;
+  reg [1:0] pa_hit_strb_left;
+  reg pa_hit_strb_idx;
+  reg [4:0] pa_hit_dpos;
+  integer h;
   always @* begin
-    for (c = 0; c < 8; c = c + 1) begin
-      // Join or open with the first header
-      pc_s1 = hd_slot[c];
-      pc_tc1 = tc_valid && (tc_slot == pc_s1);
-      pc_res1 = hd_read[c] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
-      pc_m1[c] = hd_join[c] && !pc_tc1;
-      pc_new1 = !hd_skip[c] && !pc_m1[c] && !(hd_partial[c] && pa_cs_any);
-      pc_ok1 = bs_read[pc_s1] ? pa_bq_rd : pa_bq_wr;
-      pc_close1[c] = pc_new1 && bs_open[pc_s1] && pc_ok1 && !tc_valid;
-      pc_open1[c] = pc_new1 && (!bs_open[pc_s1] || pc_close1[c] || pc_tc1) && pc_res1;
-      pc_take1[c] = hd_skip[c] || pc_m1[c] || pc_open1[c];
-
-      // Join or open with the second header, in the first header's slot or in another one
-      pc_p2 = {1'b0, hd_next[c]};
-      pc_h2 = (pc_p2 < {2'd0, pr_end});
-      pc_i2 = pc_p2[2:0];
-      pc_p3 = {1'b0, hd_next[pc_i2]};
-      pc_s2 = hd_slot[pc_i2];
-      pc_same_slot = (pc_s2 == pc_s1);
-      pc_tc2 = tc_valid && (tc_slot == pc_s2);
-      pc_res2 = hd_read[pc_i2] ? rq_idx_ok_rd : (rq_class_ok[pr_vc_q] && rq_idx_ok_wr);
-      pc_same12 = hd_cont[c];
-      pc_m2_old[c] = pc_m1[c] && pc_same12 && (bs_nmsg[5*pc_s1+:5] + 5'd1 != MAX_MSGS[4:0]);
-      pc_m2_new[c] = pc_open1[c] && pc_same12;
-      pc_m2_other[c] = !pc_same_slot && hd_join[pc_i2] && !pc_tc2;
-      pc_new2 = pc_h2 && pc_take1[c] && (pc_m1[c] || pc_open1[c]) && !hd_skip[pc_i2] &&
-          !(pc_m2_old[c] || pc_m2_new[c] || pc_m2_other[c]) && !(hd_partial[pc_i2] && pa_cs_any) &&
-          !pc_open1[c] && (!pc_same_slot || pc_m1[c]);
-      pc_shut2 = pc_same_slot || bs_open[pc_s2];
-      pc_ok2 = pc_same_slot ? pc_ok1 : (bs_read[pc_s2] ? pa_bq_rd : pa_bq_wr);
-      pc_close2[c] = pc_new2 && pc_shut2 && pc_ok2 && !tc_valid;
-      pc_open2[c] = pc_new2 && (!pc_shut2 || pc_close2[c] || (pc_tc2 && !pc_same_slot)) && pc_res2;
-      pc_take2[c] = pc_h2 && pc_take1[c] && (pc_m1[c] || pc_open1[c]) &&
-          (pc_m2_old[c] || pc_m2_new[c] || pc_m2_other[c] || pc_open2[c]);
-
-      // Find the end of the slots taken, whether the row is used up and whether the last
-      // message taken ends in it
-      if (!pc_take1[c]) pc_e[c] = c[5:0];
-      else if (!pc_h2) pc_e[c] = {2'd0, pr_end};
-      else if (!pc_take2[c]) pc_e[c] = pc_p2;
-      else if (pc_p3 < {2'd0, pr_end}) pc_e[c] = pc_p3;
-      else pc_e[c] = {2'd0, pr_end};
-      pc_pop[c]  = pc_take1[c] && (!pc_h2 || (pc_take2[c] && (pc_p3 >= {2'd0, pr_end})));
-      pc_done[c] = !pc_take1[c] || ((pc_take2[c] ? hd_next[pc_i2] : hd_next[c]) == pc_e[c][4:0]);
+    pa_m1 = 1'b0;
+    pa_open1 = 1'b0;
+    pa_take1 = 1'b0;
+    pa_m2_old = 1'b0;
+    pa_m2_new = 1'b0;
+    pa_m2_other = 1'b0;
+    pa_open2 = 1'b0;
+    pa_take2 = 1'b0;
+    pa_shut = 1'b0;
+    pa_hit_pop = 1'b0;
+    pa_hit_done = 1'b0;
+    pa_hit_e = 6'd0;
+    pa_hit_last = 3'd0;
+    pa_hit_rem = 5'd0;
+    pa_hit_strb_left = 2'd0;
+    pa_hit_strb_idx = 1'b0;
+    pa_hit_dpos = 5'd0;
+    for (h = 0; h < 8; h = h + 1) begin
+      pa_hot1[h] = pa_h1 && (pa_i1 == h[2:0]);
+      pa_m1 = pa_m1 || (pa_hot1[h] && tk_m1[h]);
+      pa_open1 = pa_open1 || (pa_hot1[h] && tk_open1[h]);
+      pa_take1 = pa_take1 || (pa_hot1[h] && tk_take1[h]);
+      pa_m2_old = pa_m2_old || (pa_hot1[h] && tk_m2_old[h]);
+      pa_m2_new = pa_m2_new || (pa_hot1[h] && tk_m2_new[h]);
+      pa_m2_other = pa_m2_other || (pa_hot1[h] && tk_m2_other[h]);
+      pa_open2 = pa_open2 || (pa_hot1[h] && tk_open2[h]);
+      pa_take2 = pa_take2 || (pa_hot1[h] && tk_take2[h]);
+      pa_shut = pa_shut || (pa_hot1[h] && (tk_close1[h] || tk_close2[h]));
+      pa_hit_pop = pa_hit_pop || (pa_hot1[h] && tk_pop[h]);
+      pa_hit_done = pa_hit_done || (pa_hot1[h] && tk_done[h]);
+      pa_hit_e = pa_hit_e | ({6{pa_hot1[h]}} & tk_e[6*h+:6]);
+      pa_hit_last = pa_hit_last | ({3{pa_hot1[h]}} & tk_last[3*h+:3]);
+      pa_hit_rem = pa_hit_rem | ({5{pa_hot1[h]}} & tk_rem[5*h+:5]);
+      pa_hit_strb_left = pa_hit_strb_left | ({2{pa_hot1[h]}} & tk_strb_left[2*h+:2]);
+      pa_hit_strb_idx = pa_hit_strb_idx || (pa_hot1[h] && tk_strb_idx[h]);
+      pa_hit_dpos = pa_hit_dpos | ({5{pa_hot1[h]}} & tk_dpos[5*h+:5]);
     end
   end
 
-  wire pa_m1 = pa_h1 && pc_m1[pa_i1];
-  wire pa_open1 = pa_h1 && pc_open1[pa_i1];
-  wire pa_close1 = pa_h1 && pc_close1[pa_i1];
-  wire pa_take1 = pa_h1 && pc_take1[pa_i1];
-  wire [1:0] pa_s1 = hd_slot[pa_i1];
-  wire [1:0] pa_s2 = hd_slot[pa_i2];
-  wire pa_m2_old = pa_h1 && pc_m2_old[pa_i1];
-  wire pa_m2_new = pa_h1 && pc_m2_new[pa_i1];
-  wire pa_m2_other = pa_h1 && pc_m2_other[pa_i1];
-  wire pa_open2 = pa_h1 && pc_open2[pa_i1];
-  wire pa_close2 = pa_h1 && pc_close2[pa_i1];
-  wire pa_take2 = pa_h1 && pc_take2[pa_i1];
+  wire [1:0] pa_s1 = tk_slot[2*pa_i1+:2];
+  wire [1:0] pa_s2 = tk_slot[2*pa_i2+:2];
 
   // Take the whole window when no header starts in it
-  wire [5:0] pa_e = pa_h1 ? pc_e[pa_i1] : {2'd0, pr_end};
+  wire [5:0] pa_e = pa_h1 ? pa_hit_e : {2'd0, pr_end};
   wire [3:0] pa_used = pr_run ? pa_e[3:0] - {1'b0, pr_fst} : 4'd0;
-  wire pa_pop = pr_run && (!pa_h1 || pc_pop[pa_i1]);
+  wire pa_pop = pr_run && (!pa_h1 || pa_hit_pop);
   wire pa_done = !pr_run ? (pr_rem_q == 5'd0) :
-      !pa_h1 ? (pr_rem_q == {1'b0, pa_avail}) : pc_done[pa_i1];
+      !pa_h1 ? (pr_rem_q == {1'b0, pa_avail}) : pa_hit_done;
 
   // Carry the open message forward
   reg [4:0] pa_rem;
@@ -347,8 +371,6 @@ module tbl_axi_in_req #(
   reg [4:0] pa_total;
   reg [1:0] pa_slot;
   reg [2:0] pa_last;
-  reg [4:0] pa_after;
-  reg [4:0] pa_sc;
   always @* begin
     pa_rem = pr_rem_q;
     pa_strb_left = pr_strb_left_q;
@@ -360,8 +382,6 @@ module tbl_axi_in_req #(
     pa_wr = pr_wr_q;
     pa_total = pr_total_q;
     pa_slot = pr_slot_q;
-    pa_after = 5'd0;
-    pa_sc = 5'd0;
     pa_last = pa_i1;
     if (pr_run && !pa_h1) begin
       // Take the whole window
@@ -370,21 +390,18 @@ module tbl_axi_in_req #(
       pa_strb_idx = pr_strb_idx_q || (pa_cs != 2'd0);
       pa_dpos = pr_dpos_q + {1'b0, pa_avail} - {3'd0, pa_cs};
     end else if (pr_run) begin
-      if (pa_take2) pa_last = pa_i2;
+      pa_last = pa_hit_last;
       if (pa_take1) begin
-        // Count slots after the last header
-        pa_after = pa_e[4:0] - (pa_take2 ? pa_p2[4:0] : pa_p1[4:0]) - 5'd1;
-        pa_sc = (pa_after < {3'd0, hd_nstrb[pa_last]}) ? pa_after : {3'd0, hd_nstrb[pa_last]};
-        pa_rem = hd_total[pa_last] - 5'd1 - pa_after;
-        pa_strb_left = hd_nstrb[pa_last] - pa_sc[1:0];
-        pa_strb_idx = (pa_sc != 5'd0);
-        pa_dpos = {1'b0, hd_spos[pa_last]} + pa_after - pa_sc;
+        pa_rem = pa_hit_rem;
+        pa_strb_left = pa_hit_strb_left;
+        pa_strb_idx = pa_hit_strb_idx;
+        pa_dpos = pa_hit_dpos;
         pa_spos = hd_spos[pa_last];
         pa_len = hd_len[pa_last];
         pa_pool = hd_pool[pa_last];
         pa_wr = hd_write[pa_last];
         pa_total = hd_total[pa_last];
-        pa_slot = hd_slot[pa_last];
+        pa_slot = tk_slot[2*pa_last+:2];
       end else begin
         pa_rem = 5'd0;
         pa_strb_left = 2'd0;
@@ -394,8 +411,8 @@ module tbl_axi_in_req #(
 
   // Return slots of finished messages
   wire pa_end0 = pr_run && (pr_rem_q != 5'd0) && ({1'b0, pr_rem_q} <= {2'd0, pa_avail});
-  wire pa_end1 = pa_take1 && (pa_p2 <= {2'd0, pr_end});
-  wire pa_end2 = pa_take2 && (pa_p3 <= {2'd0, pr_end});
+  wire pa_end1 = pr_run && pa_take1 && (pa_p2 <= {2'd0, pr_end});
+  wire pa_end2 = pr_run && pa_take2 && (pa_p3 <= {2'd0, pr_end});
   assign fr_add0 = ((pa_end0 && !pr_pool_q) ? {1'b0, pr_total_q} : 6'd0) +
       ((pa_end1 && !hd_pool[pa_i1]) ? {1'b0, hd_total[pa_i1]} : 6'd0) +
       ((pa_end2 && !hd_pool[pa_i2]) ? {1'b0, hd_total[pa_i2]} : 6'd0);
@@ -411,12 +428,12 @@ module tbl_axi_in_req #(
   wire [MSG_W-1:0] pa_msg2 = {hd_spos[pa_i2], hd_tag[pa_i2], hd_ext[pa_i2]};
 
   // Append headers to the open bursts
-  wire pa_app1 = pa_take1 && pa_m1;
-  wire pa_app2 = pa_take2 && (pa_m2_old || pa_m2_other);
+  wire pa_app1 = pr_run && pa_take1 && pa_m1;
+  wire pa_app2 = pr_run && pa_take2 && (pa_m2_old || pa_m2_other);
   // Start a new burst
-  wire pa_open_any = pa_open1 || pa_open2;
+  wire pa_open_any = pr_run && (pa_open1 || pa_open2);
   wire [2:0] pa_io = pa_open1 ? pa_i1 : pa_i2;
-  wire [1:0] pa_os = hd_slot[pa_io];
+  wire [1:0] pa_os = tk_slot[2*pa_io+:2];
   reg [4:0] n_end;
   reg [4:0] n_nmsg;
   reg [MSG_W*MAX_MSGS-1:0] n_msgs;
@@ -436,113 +453,69 @@ module tbl_axi_in_req #(
   end
 
   // Close one burst per cycle, for a header or from the timer
-  wire pa_close_any = (pa_close1 || pa_close2 || tc_valid) && !lc_flush;
-  wire [1:0] pa_cs_slot = tc_valid ? tc_slot : pa_close1 ? pa_s1 : pa_s2;
+  wire pa_close_any = ((pr_run && pa_shut) || tc_valid) && !lc_flush;
+  // Pick the slot before the close is known. A header closes its own slot only when it
+  // does not join, and the second header closes only behind a first one that joined.
+  wire [1:0] pa_cs_slot = tc_valid ? tc_slot : pa_m1 ? pa_s2 : pa_s1;
 
   // ---------------------------------------------------------------------------
   // Steer slots to positions
   // ---------------------------------------------------------------------------
 
-  reg [7:0] st_data_old;
-  reg [7:0] st_data_new;
-  reg [4*8-1:0] st_pos;
-  reg [1:0] st_ln_valid;
-  reg [5:0] st_ln_idx[0:1];
-  reg [4:0] st_ln_base[0:1];
-  reg [4:0] st_ln_limit[0:1];
-  reg st_ln_new;
-  reg [1:0] st_ln_slot;
-  reg [15:0] st_tgt;
-  reg [3:0] pa_spos_l;
-  reg [4:0] pa_len_l;
-  reg [5:0] pa_kk;
-  reg [5:0] pa_off;
-  reg [4:0] pa_dp;
-  reg pa_new_tgt;
-  reg [5:0] pa_ls;
-  reg [1:0] pa_ln_n;
-  reg [1:0] pa_ln_first;
-  integer j;
-  always @* begin
-    st_data_old = 8'd0;
-    st_data_new = 8'd0;
-    st_pos = 32'd0;
-    st_tgt = 16'd0;
-    for (k = 0; k < 8; k = k + 1) begin
-      st_tgt[2*k+:2] = pr_slot_q;
-      pa_kk = k[5:0];
-      pa_dp = 5'd0;
-      pa_new_tgt = 1'b0;
-      pa_off = 6'd0;
-      if (pr_run && (pa_kk >= {3'd0, pr_fst}) && (pa_kk < pa_e)) begin
-        if (!pa_h1 || (pa_kk < pa_p1)) begin
-          // Place the message in progress
-          pa_off = pa_kk - {3'd0, pr_fst};
-          if (pa_off >= {4'd0, pa_cs}) begin
-            pa_dp = pr_dpos_q + pa_off[4:0] - {3'd0, pa_cs};
-            if (!pa_dp[4] && pr_wr_q) st_data_old[k] = 1'b1;
-          end
-        end else if (!pa_h2 || (pa_kk < pa_p2)) begin
-          pa_off = pa_kk - pa_p1;
-          pa_new_tgt = !pa_m1;
-          st_tgt[2*k+:2] = pa_s1;
-          if (pa_off > {4'd0, hd_nstrb[pa_i1]}) begin
-            pa_dp = {1'b0, hd_spos[pa_i1]} + pa_off[4:0] - 5'd1 - {3'd0, hd_nstrb[pa_i1]};
-            if (!pa_dp[4] && hd_write[pa_i1]) begin
-              if (pa_new_tgt) st_data_new[k] = 1'b1;
-              else st_data_old[k] = 1'b1;
-            end
-          end
-        end else begin
-          pa_off = pa_kk - pa_p2;
-          pa_new_tgt = pa_m2_new || pa_open2;
-          st_tgt[2*k+:2] = pa_s2;
-          if (pa_off > {4'd0, hd_nstrb[pa_i2]}) begin
-            pa_dp = {1'b0, hd_spos[pa_i2]} + pa_off[4:0] - 5'd1 - {3'd0, hd_nstrb[pa_i2]};
-            if (!pa_dp[4] && hd_write[pa_i2]) begin
-              if (pa_new_tgt) st_data_new[k] = 1'b1;
-              else st_data_old[k] = 1'b1;
-            end
-          end
-        end
-      end
-      st_pos[4*k+:4] = pa_dp[3:0];
-    end
+  wire [7:0] st_data_old;
+  wire [7:0] st_data_new;
+  wire [31:0] st_pos;
+  wire [15:0] st_tgt;
+  wire [1:0] st_ln_valid;
+  wire st_ln_new;
+  wire [1:0] st_ln_slot;
+  wire [5:0] st_ln_idx;
+  wire [9:0] st_ln_base;
+  wire [9:0] st_ln_limit;
 
-    // Pick the strobe slots of the row
-    st_ln_new = 1'b0;
-    st_ln_slot = pr_slot_q;
-    pa_ls = 6'd0;
-    pa_ln_n = 2'd0;
-    pa_ln_first = 2'd0;
-    pa_spos_l = pr_spos_q;
-    pa_len_l = pr_len_q;
-    if (pa_cs_any && pr_wr_q) begin
-      pa_ls = {3'd0, pr_fst};
-      pa_ln_n = pa_cs;
-      pa_ln_first = {1'b0, pr_strb_idx_q};
-    end else if (pa_take1 && hd_partial[pa_i1]) begin
-      pa_ls = pa_p1 + 6'd1;
-      pa_ln_n = hd_nstrb[pa_i1];
-      st_ln_new = 1'b1;
-      st_ln_slot = pa_s1;
-      pa_spos_l = hd_spos[pa_i1];
-      pa_len_l = hd_len[pa_i1];
-    end else if (pa_take2 && hd_partial[pa_i2]) begin
-      pa_ls = pa_p2 + 6'd1;
-      pa_ln_n = hd_nstrb[pa_i2];
-      st_ln_new = 1'b1;
-      st_ln_slot = pa_s2;
-      pa_spos_l = hd_spos[pa_i2];
-      pa_len_l = hd_len[pa_i2];
-    end
-    for (j = 0; j < 2; j = j + 1) begin
-      st_ln_idx[j]   = pa_ls + j[5:0];
-      st_ln_valid[j] = (j[1:0] < pa_ln_n) && (st_ln_idx[j] < pa_e);
-      st_ln_base[j]  = {1'b0, pa_spos_l} + (((pa_ln_first + j[1:0]) != 2'd0) ? 5'd8 : 5'd0);
-      st_ln_limit[j] = {1'b0, pa_spos_l} + pa_len_l;
-    end
-  end
+  tbl_axi_in_steer u_steer (
+      .pr_run     (pr_run),
+      .pr_fst     (pr_fst),
+      .pr_slot    (pr_slot_q),
+      .pr_dpos    (pr_dpos_q),
+      .pr_wr      (pr_wr_q),
+      .pr_spos    (pr_spos_q),
+      .pr_len     (pr_len_q),
+      .pr_strb_idx(pr_strb_idx_q),
+      .pa_e       (pa_e),
+      .pa_cs      (pa_cs),
+      .pa_cs_any  (pa_cs_any),
+      .pa_h1      (pa_h1),
+      .pa_p1      (pa_p1),
+      .pa_take1   (pa_take1),
+      .pa_m1      (pa_m1),
+      .pa_s1      (pa_s1),
+      .pa_nstrb1  (hd_nstrb[pa_i1]),
+      .pa_spos1   (hd_spos[pa_i1]),
+      .pa_len1    (hd_len[pa_i1]),
+      .pa_write1  (hd_write[pa_i1]),
+      .pa_partial1(hd_partial[pa_i1]),
+      .pa_h2      (pa_h2),
+      .pa_p2      (pa_p2),
+      .pa_take2   (pa_take2),
+      .pa_new2    (pa_m2_new || pa_open2),
+      .pa_s2      (pa_s2),
+      .pa_nstrb2  (hd_nstrb[pa_i2]),
+      .pa_spos2   (hd_spos[pa_i2]),
+      .pa_len2    (hd_len[pa_i2]),
+      .pa_write2  (hd_write[pa_i2]),
+      .pa_partial2(hd_partial[pa_i2]),
+      .st_data_old(st_data_old),
+      .st_data_new(st_data_new),
+      .st_pos     (st_pos),
+      .st_tgt     (st_tgt),
+      .st_ln_valid(st_ln_valid),
+      .st_ln_new  (st_ln_new),
+      .st_ln_slot (st_ln_slot),
+      .st_ln_idx  (st_ln_idx),
+      .st_ln_base (st_ln_base),
+      .st_ln_limit(st_ln_limit)
+  );
 
   // ---------------------------------------------------------------------------
   // Update parser state
@@ -560,10 +533,21 @@ module tbl_axi_in_req #(
   assign pr_adv = pr_run && !pr_pop && (pa_used != 4'd0);
   assign pr_fst_new = pa_e[2:0];
 
+  // Match the burst classes with the next VC. A burst opened now takes the current VC.
+  reg [3:0] pr_mine_next;
+  integer m;
+  always @* begin
+    for (m = 0; m < NSLOT; m = m + 1) begin
+      if (pa_open_any && (pa_os == m[1:0])) pr_mine_next[m] = !pr_move;
+      else if (pr_move) pr_mine_next[m] = (bs_class[2*m+:2] == pr_other_pick);
+      else pr_mine_next[m] = (bs_class[2*m+:2] == pr_vc_q);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pr_vc_q <= 2'd0;
+      pr_mine_q <= 4'd0;
       pr_rem_q <= 5'd0;
       pr_strb_left_q <= 2'd0;
       pr_strb_idx_q <= 1'b0;
@@ -592,6 +576,7 @@ module tbl_axi_in_req #(
       pr_wr_q <= pa_wr;
       pr_total_q <= pa_total;
       pr_slot_q <= pa_slot;
+      pr_mine_q <= pr_mine_next;
 
       // Yield a stalled VC at once
       pr_stall_q <= pr_run && (pa_used == 4'd0);
@@ -624,10 +609,12 @@ module tbl_axi_in_req #(
   assign pa_ln_valid = pr_run ? st_ln_valid : 2'd0;
   assign pa_ln_new = st_ln_new;
   assign pa_ln_slot = st_ln_slot;
-  assign pa_ln_idx = {st_ln_idx[1][2:0], st_ln_idx[0][2:0]};
-  assign pa_ln_base = {st_ln_base[1], st_ln_base[0]};
-  assign pa_ln_limit = {st_ln_limit[1], st_ln_limit[0]};
+  assign pa_ln_idx = st_ln_idx;
+  assign pa_ln_base = st_ln_base;
+  assign pa_ln_limit = st_ln_limit;
   assign pa_mask_new = pa_open_any ? n_mask : 16'd0;
+  assign pa_ins = pa_app1 && (pa_s1 == pa_cs_slot);
+  assign pa_ins_msg = pa_msg1;
 
   // ---------------------------------------------------------------------------
   // Open bursts
@@ -689,6 +676,7 @@ module tbl_axi_in_req #(
       .cl_end     (pa_end),
       .cl_nmsg    (pa_nmsg),
       .cl_msgs    (pa_msgs),
+      .cl_at      (pa_ins_at),
       .ab_cls     (rq_abort_cls),
       .ab_rows    (rq_abort_rows)
   );

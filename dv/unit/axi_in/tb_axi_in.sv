@@ -1010,9 +1010,11 @@ module tb_axi_in;
     if (rst_n && m_axi_arvalid && m_axi_arready) frl_ar[m_axi_arid[1:0]]++;
   end
 
-  // Fill the read list of one port and class, stalled at HBM with CLASS_LIMIT 1, with the
-  // port's 256 reads, then send reads and writes of the other classes. Their reads come
-  // from the other ports, because the requester has no read tag of the full port left.
+  // Fill the read list of one port and class, stalled at HBM with CLASS_LIMIT 1, with more
+  // reads than one requester's 256 tags, as several peers behind a switch can send, then send
+  // reads and writes of the other classes. Their reads come from the other ports, because
+  // the full port has no read tag left.
+  localparam int FRL_READS = 320;
   localparam int FRL_CLASS = 1;
   localparam int FRL_PORT = 0;
   task automatic full_read_list();
@@ -1029,7 +1031,7 @@ module tb_axi_in;
     hbm_slow_class = FRL_CLASS;
     hbm_slow_lat = 12000;
     issued = frl_ar[FRL_CLASS];
-    for (int i = 0; i < 256; i++) begin
+    for (int i = 0; i < FRL_READS; i++) begin
       send_msg(1'b1, 2'(FRL_CLASS), 2'(FRL_PORT), region(1'b1, 2'(FRL_CLASS), 2'(FRL_PORT)
                ) | 48'(256 * i), 4, 1'b0, 1'b0);
     end
@@ -1039,8 +1041,8 @@ module tb_axi_in;
     held = msg_slots[FRL_CLASS][0] + msg_slots[FRL_CLASS][1] - freed[FRL_CLASS][0] -
         freed[FRL_CLASS][1];
     issued = frl_ar[FRL_CLASS] - issued;
-    $display("tb_axi_in:   %0d of 256 reads issued, %0d request slots of VC %0d not parsed",
-             issued, held, FRL_CLASS);
+    $display("tb_axi_in:   %0d of %0d reads issued, %0d request slots of VC %0d not parsed",
+             issued, FRL_READS, held, FRL_CLASS);
     check(held > 0 && issued <= 1, $sformatf(
           "full read list not reached: %0d reads issued, %0d slots not parsed", issued, held));
 
