@@ -251,7 +251,9 @@ Test                  What it checks
                       its next piece is linked (a count that must not be zero)
 ``axi_out_drain``     response rows drained at one row per cycle
 ``axi_in``            merging within a 256-byte block, class limits, staging,
-                      responses and the header mark of every response slot, flush
+                      responses and the header mark of every response slot, flush,
+                      the write rate of four ports of one class that alternate, a
+                      full read list of a class stalled at HBM
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================
