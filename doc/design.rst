@@ -514,7 +514,9 @@ Every backlogged port of a class is credited 16 slots per weight unit whenever
 none of them has a positive deficit, a port keeps its turn while its deficit
 lasts, and each issued burst is charged its data slots. The weight is the one
 in the header of the latest burst of the list, and a list that empties loses
-its deficit. A class is picked only while it is below its limit, its staging rows
+its deficit. A deficit above one quantum of the list's weight can only follow a
+lowered weight, and it is cut to that quantum, so a list whose weight falls
+keeps at most one round at the new weight. A class is picked only while it is below its limit, its staging rows
 have room for two more and two transaction indices are free. The list picked in the
 previous cycle is picked again only when a second burst stands behind its head
 or lands in that cycle.
@@ -523,8 +525,66 @@ The picked burst enters the issue queue in a cycle in which no write enters
 it, when the queue keeps room for the bursts the parser may still close, and
 when its class still fits. The parser's check of a write open counts a picked
 read as already issued, so the two never take the last index or row of a class
-together. One list can issue a burst in every cycle, so one port of 64-byte
-reads reaches line rate.
+together. One list can issue a burst in every cycle, so one port of merged
+64-byte reads reaches line rate. Once a list has backed up into the RAM, an
+arriving burst takes the RAM ahead of the refill in every cycle it arrives, so
+one port of unmerged 64-byte reads, each in a block of its own, is issued at
+0.18 bursts per cycle while they keep arriving (``axi_in``, review case Q1).
+A read of a class that stays at ``CLASS_LIMIT`` waits while writes of the class
+keep opening, because a freed index is taken by the parser's write open one
+cycle before the read's pick can use it. In the ``axi_in`` case with
+``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 2,017 cycles,
+until all 299 writes behind it were issued (review case Q3).
+
+Read queue changes under review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two changes below answer review cases Q1 and Q3. They are drafts for
+review and are not built.
+
+Two banks per port
+   Each port keeps its 256 entries in two single-port banks of 128, each with
+   its own free list. In every cycle, a refill reads the bank that holds the
+   head of its list, and an arriving burst is written to the other bank. When
+   nothing is refilled, the arrival takes the bank with more free entries. A
+   next pointer holds a bank bit beside a 7-bit index, so a list runs across
+   both banks. The parser opens read bursts only while each bank has at least
+   eight free entries, so the bank that an arrival needs always has a place,
+   and a refill never waits for an arrival. One list can then be refilled in
+   every cycle while bursts arrive, and one port of unmerged 64-byte reads is
+   issued at one burst per cycle, the rate of the HBM address channel. The
+   return link would take 1.5 such responses per cycle, which one address per
+   cycle cannot give without merging. The banks need 16 macros of 256 x 256
+   bits in place of 8, half of each unused. A two-port RAM per port would give
+   the same rate with one write and one read in every cycle.
+
+   When a refill reads the last entry of a list in the RAM in the cycle that a
+   burst of the same list arrives, the new entry becomes the list's RAM head at
+   once, because the next pointer of the entry being read is not written yet.
+   A flush clears the landing reads as today, and both free lists of a port
+   are refilled in the cycle after it.
+
+Reads ahead of writes in a full class
+   The read queues raise a registered wait bit for class c while a list of the
+   class offers a head burst with a positive deficit and the class is short of
+   exactly one index or the rows of that burst. While the bit is set, the
+   parser opens no write of class c. The next retire of the class then leaves
+   its index to the read: the class check passes one cycle after the retire,
+   the read is picked, and it enters the issue queue in the cycle after. The
+   bit falls when a read of the class is taken. The pick asks for the rows of
+   the head burst (one or two) in place of two.
+
+   To keep writes from waiting behind a steady run of reads in turn, each class
+   keeps a turn bit. When both a read and a write of a full class wait, the
+   freed indices go to them in turn, so neither waits for more than one
+   transaction of the other. Writes of other classes are never held.
+
+   The bound to be given to users is that, while a read of class c heads its
+   list and is next in its class, at most one write of class c opens ahead of
+   it, so the read takes an index no later than the second retire of its class.
+   In the ``axi_in`` case the indices before the read went to writes, and the
+   read must be issued within 16 cycles of the first retire after it arrived,
+   with HBM always ready.
 
 Response emitters
 ~~~~~~~~~~~~~~~~~

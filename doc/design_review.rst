@@ -322,8 +322,11 @@ Review of the read queues and grouped read responses
 The reviewed changes are: read bursts waiting in 16 lists per source port and
 class and issued by deficit round robin with the requester's port weight, and
 read responses of a class grouped into source-queue entries of up to 19 slots.
-The review found the cases below after both were built. None of them has been
-changed in the design yet, and Q4 turned out to be a fault of the text only. Two contradictions in the documents (the order
+The review found the cases below after both were built. Q5 is fixed in the
+design. Q1 and Q3 are reached by the
+``axi_in`` test, which lists them as known issues, and their changes are
+drafted in the design but not built. Q4 turned out to be a fault of the text
+only. Two contradictions in the documents (the order
 of a read and a write of one port and class, and the number of responses in a
 row of a group) were corrected.
 
@@ -344,7 +347,8 @@ row of a group) were corrected.
      - medium
      - Two RAM banks per port, each arrival placed in the bank that the next
        refill does not read.
-     - not fixed; no test yet (``axi_in`` with unmerged reads of one port)
+     - not fixed; ``axi_in`` (unmerged reads of one port) measures 0.18
+       bursts per cycle and lists it as a known issue
    * - Q2
      - With a class stalled at HBM and a low ``CLASS_LIMIT``, one port's reads
        of that class fill its list until fewer than eight entries are free.
@@ -362,7 +366,8 @@ row of a group) were corrected.
      - medium
      - Hold back write opens of a class while a read of it waits one index
        short, and check the head burst's own beat count.
-     - not fixed; no test yet
+     - not fixed; ``axi_in`` (a read among writes at ``CLASS_LIMIT`` 8)
+       measures a wait of 2,017 cycles and lists it as a known issue
    * - Q4
      - With ``CLASS_LIMIT`` 1, a legal value, no read of that class is ever
        issued, because the pick asks room for a two-beat read.
@@ -376,7 +381,8 @@ row of a group) were corrected.
        that list's turn for up to 255 more 256-byte responses.
      - low
      - Clamp a list's deficit to 16 times its new weight when it changes.
-     - not fixed
+     - built: a deficit above 16 times the list's weight is cut to it;
+       ``axi_in`` (weight lowered after its list was credited)
    * - Q6
      - Behind a switch the read lists are keyed by port and class, not by
        source die, so two dies can hold more than the 256 entries of a port

@@ -518,10 +518,13 @@ Read requests of one class from different source ports are issued by
 deficit-weighted arbitration on their response bytes, with the weight that each
 read request carries in its header (the requester's ``PORT_WEIGHT``, a weight of
 0 taken as 1), so that saturated reads share the return link by weight. Each
-weight unit is worth one 256-byte response per round. The order within one
-(source port, class) is kept, and a read holds no transaction and no staging
-row while it waits. Up to 256 read bursts of each source port can wait, so the
-request VCs keep draining while the peer's 1,024 read tags are all in use.
+weight unit is worth one 256-byte response per round. The weight of the latest
+read of a (source port, class) applies to all of its waiting reads, and when it
+falls, the reads already credited keep at most one round at the new weight. The
+order within one (source port, class) is kept, and a read holds no transaction
+and no staging row while it waits. Up to 256 read bursts of each source port
+can wait, so the request VCs keep draining while the peer's 1,024 read tags are
+all in use.
 
 Address-contiguous requests of one source port, class and source die are
 merged into one HBM burst while they lie in one aligned 256-byte block, also

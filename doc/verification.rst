@@ -222,7 +222,8 @@ Test                  What it checks
                       of order, FIXED, flush, a port holding RREADY low
 ``axi_out_drain``     response rows drained at one row per cycle
 ``axi_in``            merging within a 256-byte block, class limits, staging,
-                      responses, flush
+                      responses, flush, and the read queue cases Q1, Q3 and Q5
+                      of the design review
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================

@@ -84,12 +84,17 @@ module tbl_axi_in_rdarb (
 
   wire [1:0] pk_port = cl_port[2*pk_class+:2];
 
-  // Top up a class whose backlogged lists are all spent, ahead of the take's charge
+  // Top up a class whose backlogged lists are all spent, ahead of the take's charge. A
+  // deficit above one quantum can only follow a lowered weight, and it is cut to the new
+  // quantum so that the list does not keep its turn on credit of the old weight.
   reg [DEF_W-1:0] df_kept[0:NLIST-1];
+  reg [NLIST-1:0] df_over;
   integer k;
   always @* begin
     for (k = 0; k < NLIST; k = k + 1) begin
-      df_kept[k] = df_q[k] + (cl_refill[k%4] ? df_quantum[k] : {DEF_W{1'b0}});
+      df_over[k] = !df_q[k][DEF_W-1] && (df_q[k] > df_quantum[k]);
+      if (df_over[k]) df_kept[k] = df_quantum[k];
+      else df_kept[k] = df_q[k] + (cl_refill[k%4] ? df_quantum[k] : {DEF_W{1'b0}});
     end
   end
 

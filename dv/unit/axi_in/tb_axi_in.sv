@@ -1037,6 +1037,253 @@ module tb_axi_in;
     check(n_group_rd > 0, "no read responses shared a message group");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Read queue review cases
+  // ---------------------------------------------------------------------------
+
+  // Watch one read list, the HBM address channels and the retires of one class
+  bit rq_watch_on = 1'b0;
+  bit [3:0] rq_watch_list = '0;
+  int rq_watch_class = 0;
+  int rq_arrived = 0;
+  int rq_cnt_min = 0;
+  int rq_aw_class = 0;
+  longint rq_listed_at = -1;
+  longint rq_freed_at = -1;
+  longint rq_issued_at = -1;
+  int rq_aw_at_freed = 0;
+  bit [3:0] rq_ar_ids[$];
+
+  function automatic void rq_watch_clear();
+    rq_arrived = 0;
+    rq_cnt_min = 1 << 20;
+    rq_aw_class = 0;
+    rq_listed_at = -1;
+    rq_freed_at = -1;
+    rq_issued_at = -1;
+    rq_aw_at_freed = 0;
+    rq_ar_ids.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rq_watch_on) begin
+      if (int'(dut.u_rdq.ls_cnt_q[rq_watch_list]) < rq_cnt_min)
+        rq_cnt_min = int'(dut.u_rdq.ls_cnt_q[rq_watch_list]);
+      if (dut.u_rdq.eq_valid && {dut.u_rdq.eq_port, dut.u_rdq.eq_class} == rq_watch_list) begin
+        rq_arrived++;
+        if (rq_listed_at < 0) rq_listed_at = cycle;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        rq_ar_ids.push_back(m_axi_arid);
+        if (m_axi_arid == rq_watch_list && rq_issued_at < 0) rq_issued_at = cycle;
+      end
+      if (m_axi_awvalid && m_axi_awready && int'(m_axi_awid[1:0]) == rq_watch_class) rq_aw_class++;
+      if (dut.u_txn.rt_any && int'(dut.u_txn.rt_cls) == rq_watch_class && rq_listed_at >= 0 &&
+          rq_freed_at < 0) begin
+        rq_freed_at = cycle;
+        rq_aw_at_freed = rq_aw_class;
+      end
+    end
+  end
+
+  function automatic int rq_count_ar(input bit [3:0] id);
+    int n;
+    n = 0;
+    foreach (rq_ar_ids[i]) if (rq_ar_ids[i] == id) n++;
+    return n;
+  endfunction
+
+  task automatic rq_knobs_fast();
+    req_ready_pct   = 100;
+    hbm_ready_pct   = 100;
+    src_ready_pct   = '{100, 100, 100, 100};
+    link_half_slots = 16;
+  endtask
+
+  task automatic rq_knobs_default();
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{90, 90, 90, 90};
+    link_half_slots = 16;
+    hdr_weight = '{1, 1, 1, 1};
+    cfg_class_limit = {4{9'd256}};
+    hbm_slow_class = -1;
+    hbm_lat_min = 4;
+    hbm_lat_max = 40;
+  endtask
+
+  // Q1: one port of unmerged 64 B reads, its list backed up into the RAM, must keep the
+  // HBM address channel busy
+  task automatic rdq_case_unmerged_reads();
+    localparam int C = 0;
+    localparam int P = 2;
+    localparam int COUNT = 1500;
+    localparam int WINDOW = 300;
+    int  start_cnt;
+    int  n_ar;
+    real ar_rate;
+    real in_rate;
+    $display("tb_axi_in: read queues, unmerged 64 B reads of one port (review case Q1)");
+    rq_knobs_fast();
+    link_half_slots = 15;
+    rq_watch_list   = {2'(P), 2'(C)};
+    rq_watch_class  = C;
+
+    // Back the list up into its RAM while HBM takes no address
+    hbm_ready_pct   = 0;
+    for (int i = 0; i < COUNT; i++)
+      send_msg(1'b1, 2'(C), 2'(P), region(1'b1, 2'(C), 2'(P)) | 48'(256 * i), 4, 1'b0, 1'b0);
+    for (int t = 0; t < 2000 && int'(dut.u_rdq.ls_cnt_q[rq_watch_list]) < 48; t++) @(posedge clk);
+    start_cnt = int'(dut.u_rdq.ls_cnt_q[rq_watch_list]);
+
+    // Measure with HBM always ready while bursts still arrive
+    hbm_ready_pct = 100;
+    repeat (20) @(posedge clk);
+    rq_watch_clear();
+    rq_watch_on = 1'b1;
+    repeat (WINDOW) @(posedge clk);
+    rq_watch_on = 1'b0;
+    n_ar = rq_count_ar(rq_watch_list);
+    ar_rate = real'(n_ar) / real'(WINDOW);
+    in_rate = real'(rq_arrived) / real'(WINDOW);
+    $display("tb_axi_in:   %0d bursts in the RAM at the start, %0d at least in %0d cycles",
+             start_cnt, rq_cnt_min, WINDOW);
+    $display("tb_axi_in:   %0.3f bursts arrived and %0.3f issued per cycle", in_rate, ar_rate);
+    check(start_cnt >= 48 && rq_cnt_min > 0 && rq_arrived > 0, $sformatf(
+          "Q1 not reached: %0d bursts in the RAM at the start, %0d at least, %0d arrived",
+          start_cnt,
+          rq_cnt_min,
+          rq_arrived
+          ));
+
+    // Compare with one address per cycle at HBM, and with the return link's 1.5 responses,
+    // which one address per cycle cannot reach without merging
+    if (ar_rate < RATE_MIN) begin
+      known_issues++;
+      $display("tb_axi_in:   KNOWN ISSUE: %0.3f unmerged reads issued per cycle, %0s", ar_rate,
+               "below 90% of one HBM address per cycle (review case Q1)");
+    end
+    if (ar_rate < RATE_MIN * LINE_MSGS) begin
+      known_issues++;
+      $display("tb_axi_in:   KNOWN ISSUE: %0.3f unmerged reads issued per cycle, %0s", ar_rate,
+               "below 90% of the return link's 1.5, above one HBM address per cycle");
+    end
+    drain("unmerged reads", 40000);
+    rq_knobs_default();
+  endtask
+
+  // Q3: with CLASS_LIMIT 8 and writes of the class taking every freed index, a read of the
+  // class must be issued soon after the first index frees
+  localparam int RQ_READ_WAIT_MAX = 16;
+  task automatic rdq_case_read_behind_writes();
+    localparam int C = 3;
+    localparam int NWRITE = 300;
+    longint wait_cycles;
+    $display("tb_axi_in: read queues, a read among writes at CLASS_LIMIT 8 (review case Q3)");
+    rq_knobs_fast();
+    cfg_class_limit[9*C+:9] = 9'd8;
+    rq_watch_list = {2'd0, 2'(C)};
+    rq_watch_class = C;
+    rq_watch_clear();
+    rq_watch_on = 1'b1;
+
+    // Fill the class with writes spaced four cycles apart. With a fixed HBM latency every
+    // write then retires alone, and the next write takes its index in the cycle after.
+    hbm_lat_min = 40;
+    hbm_lat_max = 40;
+    for (int i = 0; i < 8; i++) begin
+      send_msg(1'b0, 2'(C), 2'd1, region(1'b0, 2'(C), 2'd1) | 48'(256 * i), 1, 1'b0, 1'b0);
+      repeat (4) @(posedge clk);
+    end
+
+    // Queue a read and a long run of writes behind it
+    send_msg(1'b1, 2'(C), 2'd0, region(1'b1, 2'(C), 2'd0), 4, 1'b0, 1'b0);
+    for (int i = 8; i < 8 + NWRITE; i++)
+      send_msg(1'b0, 2'(C), 2'd1, region(1'b0, 2'(C), 2'd1) | 48'(256 * i), 1, 1'b0, 1'b0);
+
+    // Wait for the read, however long the writes keep it back
+    for (int t = 0; t < 30000 && rq_issued_at < 0; t++) @(posedge clk);
+    rq_watch_on = 1'b0;
+    check(rq_listed_at >= 0 && rq_freed_at > rq_listed_at && rq_aw_at_freed < 8 + NWRITE, $sformatf(
+          "Q3 not reached: read listed at %0d, first index freed at %0d, %0d writes issued",
+          rq_listed_at,
+          rq_freed_at,
+          rq_aw_at_freed
+          ));
+    wait_cycles = (rq_issued_at >= 0) ? rq_issued_at - rq_freed_at : -1;
+    $display("tb_axi_in:   read listed at cycle %0d, first index of the class freed at %0d",
+             rq_listed_at, rq_freed_at);
+    $display("tb_axi_in:   read issued %0d cycles later, after %0d more writes of the class",
+             wait_cycles, rq_aw_class - rq_aw_at_freed);
+    check(rq_issued_at >= 0, "Q3: the read was not issued within 30,000 cycles");
+    if (wait_cycles > RQ_READ_WAIT_MAX) begin
+      known_issues++;
+      $display("tb_axi_in:   KNOWN ISSUE: the read waited %0d cycles for writes of its class, %0s",
+               wait_cycles, "more than 16 (review case Q3)");
+    end
+    drain("read among writes", 40000);
+    rq_knobs_default();
+  endtask
+
+  // Q5: a list credited at weight 255 whose weight then falls to 1 must give up its turn
+  task automatic rdq_case_weight_drop();
+    localparam int C = 1;
+    localparam int NREAD = 30;
+    int credited;
+    int kept;
+    int first_other;
+    $display(
+        "tb_axi_in: read queues, a weight lowered after its list was credited (review case Q5)");
+    rq_knobs_fast();
+
+    // Credit port 0's list at weight 255 with the class held at a limit of 0
+    cfg_class_limit[9*C+:9] = 9'd0;
+    hdr_weight[0] = 8'd255;
+    send_msg(1'b1, 2'(C), 2'd0, region(1'b1, 2'(C), 2'd0), 16, 1'b0, 1'b0);
+    repeat (100) @(posedge clk);
+    credited = int'(dut.u_rdq.u_arb.df_q[C]);
+    check(credited == 16 * 255, $sformatf(
+          "Q5 not reached: port 0's list holds %0d slots after a read of weight 255", credited));
+
+    // Queue reads of weight 1 on ports 0 and 1
+    hdr_weight[0] = 8'd1;
+    for (int i = 1; i <= NREAD; i++) begin
+      send_msg(1'b1, 2'(C), 2'd0, region(1'b1, 2'(C), 2'd0) | 48'(256 * i), 16, 1'b0, 1'b0);
+      send_msg(1'b1, 2'(C), 2'd1, region(1'b1, 2'(C), 2'd1) | 48'(256 * i), 16, 1'b0, 1'b0);
+    end
+    repeat (200) @(posedge clk);
+    kept = int'(dut.u_rdq.u_arb.df_q[C]);
+    check(dut.u_rdq.ls_weight_q[C] == 8'd1 && dut.u_rdq.ls_cnt_q[4+C] != 0, $sformatf(
+          "Q5 not reached: port 0's weight %0d, %0d of port 1's reads in the RAM",
+          dut.u_rdq.ls_weight_q[C],
+          dut.u_rdq.ls_cnt_q[4+C]
+          ));
+
+    // Release the class and count port 0's reads ahead of port 1's first
+    rq_watch_list  = {2'd0, 2'(C)};
+    rq_watch_class = C;
+    rq_watch_clear();
+    rq_watch_on = 1'b1;
+    cfg_class_limit[9*C+:9] = 9'd256;
+    drain("weight lowered", 20000);
+    rq_watch_on = 1'b0;
+    first_other = -1;
+    foreach (rq_ar_ids[i]) if (first_other < 0 && rq_ar_ids[i] == {2'd1, 2'(C)}) first_other = i;
+    $display("tb_axi_in:   deficit %0d slots at weight 255, %0d once the weight fell to 1",
+             credited, kept);
+    $display("tb_axi_in:   port 0 issued %0d of its %0d reads before port 1's first", first_other,
+             NREAD + 1);
+    check(first_other >= 0 && first_other <= 4, $sformatf(
+          "Q5: port 0 issued %0d reads at weight 1 before port 1 had one", first_other));
+    rq_knobs_default();
+  endtask
+
+  task automatic rdq_review_cases();
+    rdq_case_weight_drop();
+    rdq_case_unmerged_reads();
+    rdq_case_read_behind_writes();
+  endtask
+
   task automatic check_memory(input string what);
     int bad;
     bad = 0;
@@ -1226,6 +1473,7 @@ module tb_axi_in;
     check_memory("stalled class");
 
     weighted_reads();
+    rdq_review_cases();
 
     // Flushes while rows are in flight from the receive buffer
     $display("tb_axi_in: flush under traffic");
