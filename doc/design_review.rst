@@ -323,7 +323,7 @@ The reviewed changes are: read bursts waiting in 16 lists per source port and
 class and issued by deficit round robin with the requester's port weight, and
 read responses of a class grouped into source-queue entries of up to 19 slots.
 The review found the cases below after both were built. Q5 is fixed in the
-design. Q1 and Q3 are reached by the
+design and Q6 is stated in the interface. Q1 and Q3 are reached by the
 ``axi_in`` test, which lists them as known issues, and their changes are
 drafted in the design but not built. Q4 turned out to be a fault of the text
 only. Two contradictions in the documents (the order
@@ -389,4 +389,6 @@ row of a group) were corrected.
        and two dies' weights for one port share one list.
      - low
      - Key the lists by die as well, or state the limit per peer.
-     - not fixed; the endpoint has a single peer
+     - the limit and the shared weight are stated in the interface, and the
+       lists are still keyed by port and class; not tested, because the
+       endpoint has a single peer

@@ -526,6 +526,13 @@ and no staging row while it waits. Up to 256 read bursts of each source port
 can wait, so the request VCs keep draining while the peer's 1,024 read tags are
 all in use.
 
+The reads wait per source port and class, whatever their source die. Behind a
+switch, every die that sends with one port number shares that port's 256
+places and its weight, so the limit of 256 waiting bursts holds per port
+number for all peers together. Several peers can have more reads of one port
+number outstanding than that, and a read that finds no place waits in the
+receive buffer, with the requests behind it, until places free.
+
 Address-contiguous requests of one source port, class and source die are
 merged into one HBM burst while they lie in one aligned 256-byte block, also
 when requests of other sources arrive between them. Reads merge with reads and
