@@ -533,8 +533,9 @@ one port of unmerged 64-byte reads, each in a block of its own, is issued at
 A read of a class that stays at ``CLASS_LIMIT`` waits while writes of the class
 keep opening, because a freed index is taken by the parser's write open one
 cycle before the read's pick can use it. In the ``axi_in`` case with
-``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 2,017 cycles,
-until all 299 writes behind it were issued (review case Q3).
+``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 785 and
+2,017 cycles in the two simulators, while 117 and 299 writes that arrived
+behind it were issued (review case Q3).
 
 Read queue changes under review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,18 +567,22 @@ Two banks per port
 
 Reads ahead of writes in a full class
    The read queues raise a registered wait bit for class c while a list of the
-   class offers a head burst with a positive deficit and the class is short of
-   exactly one index or the rows of that burst. While the bit is set, the
-   parser opens no write of class c. The next retire of the class then leaves
-   its index to the read: the class check passes one cycle after the retire,
-   the read is picked, and it enters the issue queue in the cycle after. The
-   bit falls when a read of the class is taken. The pick asks for the rows of
-   the head burst (one or two) in place of two.
+   class offers a head burst with a positive deficit and the class has no room
+   for it under ``CLASS_LIMIT`` or in its staging rows. While the bit is set,
+   the parser opens no write of class c. Holding writes of a class that is
+   already over a lowered limit costs nothing, because they could not open
+   either. The next retire of the class then leaves its index to the read:
+   the class check passes one cycle after the retire, the read is picked, and
+   it enters the issue queue in the cycle after. The bit falls when a read of
+   the class is taken. The pick asks for the rows of the head burst (one or
+   two) in place of two.
 
    To keep writes from waiting behind a steady run of reads in turn, each class
    keeps a turn bit. When both a read and a write of a full class wait, the
    freed indices go to them in turn, so neither waits for more than one
-   transaction of the other. Writes of other classes are never held.
+   transaction of the other. Writes of other classes are never held, so a read
+   that waits for a free index of the whole table, not of its class, is not
+   helped by this change.
 
    The bound to be given to users is that, while a read of class c heads its
    list and is next in its class, at most one write of class c opens ahead of

@@ -367,7 +367,7 @@ row of a group) were corrected.
      - Hold back write opens of a class while a read of it waits one index
        short, and check the head burst's own beat count.
      - not fixed; ``axi_in`` (a read among writes at ``CLASS_LIMIT`` 8)
-       measures a wait of 2,017 cycles and lists it as a known issue
+       measures a wait of 785 to 2,017 cycles and lists it as a known issue
    * - Q4
      - With ``CLASS_LIMIT`` 1, a legal value, no read of that class is ever
        issued, because the pick asks room for a two-beat read.
