@@ -558,7 +558,8 @@ Two banks per port
    return link would take 1.5 such responses per cycle, which one address per
    cycle cannot give without merging. The banks need 16 macros of 256 x 256
    bits in place of 8, half of each unused. A two-port RAM per port would give
-   the same rate with one write and one read in every cycle.
+   the same rate with one write and one read in every cycle, but from the
+   register-file macros of 128 x 64 bits it needs 12 of them per port.
 
    When a refill reads the last entry of a list in the RAM in the cycle that a
    burst of the same list arrives, the new entry becomes the list's RAM head at
