@@ -692,7 +692,8 @@ inbound descriptors            4 banks of 64 x 365 bits               8 macros
 inbound burst images           4 bursts of 2,304 bits                 flops
 inbound read queues            4 ports x 256 x 366 bits               8 macros
 inbound read queue heads       16 x 2 x 366 bits                      flops
-inbound read queue links       4 ports x 256 x 8 bits, twice          flops
+inbound read queue links       4 ports x 256 x 8 bits                 two-port RAM, flops
+inbound read queue free lists  4 ports x 256 x 8 bits                 flops
 inbound request rows           4 VCs x 4 rows of 1,024 bits           flops
 inbound write data             2 bursts of 2,304 bits                 flops
 inbound response images        4 classes x 3 images of 2,048 bits     flops
@@ -742,9 +743,15 @@ written by the staging read, so neither fits a single-port RAM without a
 second copy.
 
 Each head of the read queues is read by the issue stage in the cycle it may be
-replaced by an arriving burst or a refill, so the heads stay in flops. The next
-pointers and free lists of the read queues are written at one entry and read at
-another in the same cycle, and each port's array is 2,048 bits.
+replaced by an arriving burst or a refill, so the heads stay in flops. The
+next pointers of each port are kept in a two-port RAM (``tbl_ram_2p``), which
+an append writes at the tail while a refill reads at another entry. Its read
+lands a cycle later, so each list keeps the entry after its RAM head in flops,
+and a refill looks up the entry after the new head as it reads the burst. When
+the RAM head is also the tail, an append writes that entry directly, because
+the lookup of the refill before it read a link not yet written. At 2,048 bits
+per port, the wrapper keeps the next pointers in flops. The free lists stay
+in flops because the flush writes every entry of them in one cycle.
 
 Two-port RAM
 ~~~~~~~~~~~~

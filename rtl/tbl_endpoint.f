@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/tbl_crc32_step.v
 rtl/common/tbl_ram_sp.v
+rtl/common/tbl_ram_2p.v
 rtl/link/tbl_link_ctrl.v
 rtl/link/tbl_rx_check.v
 rtl/link/tbl_rx_unpack.v

@@ -47,6 +47,7 @@ module tbl_axi_in_rdq (
 
   // Keep the rest of each list in its port's RAM
   reg [7:0] ls_head_q[0:NLIST-1];
+  reg [7:0] ls_after_q[0:NLIST-1];
   reg [7:0] ls_tail_q[0:NLIST-1];
   reg [8:0] ls_cnt_q[0:NLIST-1];
   reg [7:0] ls_weight_q[0:NLIST-1];
@@ -113,19 +114,28 @@ module tbl_axi_in_rdq (
   wire [8*NPORT-1:0] bk_addr;
   wire [8*NPORT-1:0] bk_free_head;
   wire [8*NPORT-1:0] bk_next;
+  wire [8*NPORT-1:0] nx_rdata;
   wire [NPORT-1:0] bk_room;
   wire [ENTRY_W*NPORT-1:0] bk_rdata;
   wire [4*NPORT-1:0] rd_start;
   wire [5*NPORT-1:0] rd_end;
 
+  // Take the entry after a RAM head from the lookup that lands with the refill
+  reg [7:0] ls_after[0:NLIST-1];
+  integer a;
+  always @* begin
+    for (a = 0; a < NLIST; a = a + 1) begin
+      ls_after[a] = ls_landing[a] ? nx_rdata[8*(a/4)+:8] : ls_after_q[a];
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < NPORT; g = g + 1) begin : g_port
-      reg [7:0] fr_mem_q[0:DEPTH-1];
+      reg [7:0] fr_mem_q [0:DEPTH-1];
       reg [7:0] fr_rd_q;
       reg [7:0] fr_wr_q;
       reg [8:0] fr_cnt_q;
-      reg [7:0] nx_q[0:DEPTH-1];
 
       localparam integer LIST_BASE = g * 4;
 
@@ -153,7 +163,7 @@ module tbl_axi_in_rdq (
       assign bk_free_head[8*g+:8] = fr_mem_q[fr_rd_q];
       assign bk_addr[8*g+:8] = bk_write[g] ? fr_mem_q[fr_rd_q] :
           ls_head_q[{g[1:0], bk_class[2*g+:2]}];
-      assign bk_next[8*g+:8] = nx_q[ls_head_q[{g[1:0], bk_class[2*g+:2]}]];
+      assign bk_next[8*g+:8] = ls_after[{g[1:0], bk_class[2*g+:2]}];
       assign bk_room[g] = (fr_cnt_q >= ROOM[8:0]);
 
       tbl_ram_sp #(
@@ -193,10 +203,21 @@ module tbl_axi_in_rdq (
         end
       end
 
-      // Link the new entry behind its list's tail
-      always @(posedge clk) begin
-        if (bk_write[g] && ls_in_ram[eq_list]) nx_q[ls_tail_q[eq_list]] <= fr_mem_q[fr_rd_q];
-      end
+      // Link the new entry behind its list's tail, and look up the entry after the new RAM
+      // head of a refilled list. An append and a refill never meet in one port.
+      tbl_ram_2p #(
+          .DEPTH(DEPTH),
+          .WIDTH(8),
+          .AW   (8)
+      ) u_next (
+          .clk    (clk),
+          .wr_en  (bk_write[g] && ls_in_ram[eq_list]),
+          .wr_addr(ls_tail_q[eq_list]),
+          .wr_data(fr_mem_q[fr_rd_q]),
+          .rd_en  (bk_read[g]),
+          .rd_addr(bk_next[8*g+:8]),
+          .rd_data(nx_rdata[8*g+:8])
+      );
     end
   endgenerate
 
@@ -289,6 +310,11 @@ module tbl_axi_in_rdq (
       end else if (bk_count[k/4] && (bk_class[2*(k/4)+:2] == k[1:0])) begin
         ls_head_q[k] <= bk_next[8*(k/4)+:8];
       end
+
+      // Keep the entry after the RAM head, written directly when the head is also the tail
+      if (bk_write[k/4] && (eq_list == k[3:0]) && (ls_cnt_q[k] == 9'd1))
+        ls_after_q[k] <= bk_free_head[8*(k/4)+:8];
+      else if (ls_landing[k]) ls_after_q[k] <= nx_rdata[8*(k/4)+:8];
     end
   end
 

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/tbl_ram_sp.v
+rtl/common/tbl_ram_2p.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
 dv/models/fakeregfile_128x64.v
