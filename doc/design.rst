@@ -615,7 +615,9 @@ Every backlogged port of a class is credited 16 slots per weight unit whenever
 none of them has a positive deficit, a port keeps its turn while its deficit
 lasts, and each issued burst is charged its data slots. The weight is the one
 in the header of the latest burst of the list, and a list that empties loses
-its deficit. A class is picked only while it is below its limit, its staging rows
+its deficit. A deficit above one quantum of the list's weight can only follow a
+lowered weight, and it is cut to that quantum, so a list whose weight falls
+keeps at most one round at the new weight. A class is picked only while it is below its limit, its staging rows
 have room for two more and two transaction indices are free. The list picked in the
 previous cycle is picked again only when a second burst stands behind its head
 or lands in that cycle.
@@ -624,8 +626,72 @@ The picked burst enters the issue queue in a cycle in which no write enters
 it, when the queue keeps room for the bursts the parser may still close, and
 when its class still fits. The parser's check of a write open counts a picked
 read as already issued, so the two never take the last index or row of a class
-together. One list can issue a burst in every cycle, so one port of 64-byte
-reads reaches line rate.
+together. One list can issue a burst in every cycle, so one port of merged
+64-byte reads reaches line rate. Once a list has backed up into the RAM, an
+arriving burst takes the RAM ahead of the refill in every cycle it arrives, so
+one port of unmerged 64-byte reads, each in a block of its own, is issued at
+0.18 bursts per cycle while they keep arriving (``axi_in``, review case Q1).
+A read of a class that stays at ``CLASS_LIMIT`` waits while writes of the class
+keep opening, because a freed index is taken by the parser's write open one
+cycle before the read's pick can use it. In the ``axi_in`` case with
+``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 785 and
+2,017 cycles in the two simulators, while 117 and 299 writes that arrived
+behind it were issued (review case Q3).
+
+Read queue changes under review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two changes below answer review cases Q1 and Q3. They are drafts for
+review and are not built.
+
+Two banks per port
+   Each port keeps its 256 entries in two single-port banks of 128, each with
+   its own free list. In every cycle, a refill reads the bank that holds the
+   head of its list, and an arriving burst is written to the other bank. When
+   nothing is refilled, the arrival takes the bank with more free entries. A
+   next pointer holds a bank bit beside a 7-bit index, so a list runs across
+   both banks. The parser opens read bursts only while each bank has at least
+   eight free entries, so the bank that an arrival needs always has a place,
+   and a refill never waits for an arrival. One list can then be refilled in
+   every cycle while bursts arrive, and one port of unmerged 64-byte reads is
+   issued at one burst per cycle, the rate of the HBM address channel. The
+   return link would take 1.5 such responses per cycle, which one address per
+   cycle cannot give without merging. The banks need 16 macros of 256 x 256
+   bits in place of 8, half of each unused. A two-port RAM per port would give
+   the same rate with one write and one read in every cycle, but from the
+   register-file macros of 128 x 64 bits it needs 12 of them per port.
+
+   When a refill reads the last entry of a list in the RAM in the cycle that a
+   burst of the same list arrives, the new entry becomes the list's RAM head at
+   once, because the next pointer of the entry being read is not written yet.
+   A flush clears the landing reads as today, and both free lists of a port
+   are refilled in the cycle after it.
+
+Reads ahead of writes in a full class
+   The read queues raise a registered wait bit for class c while a list of the
+   class offers a head burst with a positive deficit and the class has no room
+   for it under ``CLASS_LIMIT`` or in its staging rows. While the bit is set,
+   the parser opens no write of class c. Holding writes of a class that is
+   already over a lowered limit costs nothing, because they could not open
+   either. The next retire of the class then leaves its index to the read:
+   the class check passes one cycle after the retire, the read is picked, and
+   it enters the issue queue in the cycle after. The bit falls when a read of
+   the class is taken. The pick asks for the rows of the head burst (one or
+   two) in place of two.
+
+   To keep writes from waiting behind a steady run of reads in turn, each class
+   keeps a turn bit. When both a read and a write of a full class wait, the
+   freed indices go to them in turn, so neither waits for more than one
+   transaction of the other. Writes of other classes are never held, so a read
+   that waits for a free index of the whole table, not of its class, is not
+   helped by this change.
+
+   The bound to be given to users is that, while a read of class c heads its
+   list and is next in its class, at most one write of class c opens ahead of
+   it, so the read takes an index no later than the second retire of its class.
+   In the ``axi_in`` case the indices before the read went to writes, and the
+   read must be issued within 16 cycles of the first retire after it arrived,
+   with HBM always ready.
 
 Response emitters
 ~~~~~~~~~~~~~~~~~
@@ -769,7 +835,8 @@ inbound descriptors            4 banks of 64 x 365 bits               8 macros
 inbound burst images           4 bursts of 2,304 bits                 flops
 inbound read queues            4 ports x 256 x 366 bits               8 macros
 inbound read queue heads       16 x 2 x 366 bits                      flops
-inbound read queue links       4 ports x 256 x 8 bits, twice          flops
+inbound read queue links       4 ports x 256 x 8 bits                 two-port RAM, flops
+inbound read queue free lists  4 ports x 256 x 8 bits                 flops
 inbound request rows           4 VCs x 4 rows of 1,024 bits           flops
 inbound write data             2 bursts of 2,304 bits                 flops
 inbound response images        4 classes x 3 images of 2,048 bits     flops
@@ -832,9 +899,15 @@ written by the staging read, so neither fits a single-port RAM without a
 second copy.
 
 Each head of the read queues is read by the issue stage in the cycle it may be
-replaced by an arriving burst or a refill, so the heads stay in flops. The next
-pointers and free lists of the read queues are written at one entry and read at
-another in the same cycle, and each port's array is 2,048 bits.
+replaced by an arriving burst or a refill, so the heads stay in flops. The
+next pointers of each port are kept in a two-port RAM (``tbl_ram_2p``), which
+an append writes at the tail while a refill reads at another entry. Its read
+lands a cycle later, so each list keeps the entry after its RAM head in flops,
+and a refill looks up the entry after the new head as it reads the burst. When
+the RAM head is also the tail, an append writes that entry directly, because
+the lookup of the refill before it read a link not yet written. At 2,048 bits
+per port, the wrapper keeps the next pointers in flops. The free lists stay
+in flops because the flush writes every entry of them in one cycle.
 
 Two-port RAM
 ~~~~~~~~~~~~

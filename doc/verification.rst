@@ -253,7 +253,8 @@ Test                  What it checks
 ``axi_in``            merging within a 256-byte block, class limits, staging,
                       responses and the header mark of every response slot, flush,
                       the write rate of four ports of one class that alternate, a
-                      full read list of a class stalled at HBM
+                      full read list of a class stalled at HBM, and the read queue
+                      cases Q1, Q3 and Q5 of the design review
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================
