@@ -750,10 +750,16 @@ test. The README lists it with the test that measured it.
 
 Caps are chosen per test, because one cap cannot serve both a single busy VC
 and isolation (see the closing remark of the first review in Design review).
-Two testbench controls serve these tests: the HBM model can hold the B and R
-responses of chosen classes, and a requester model can start every INCR burst
-at a multiple of its own size. You run the tests like the other top-level
-tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
+Four testbench controls serve these tests: the HBM model can hold the B and R
+responses of chosen classes, a requester model can start every INCR burst at a
+multiple of its own size, it can keep its random requests off one class (an ID
+drawn on that class moves to one of the other three, the same one for every
+request of that ID), and it can restart its request stream from a seed. After a
+restart the ready draws of its B and R channels come from a generator of their
+own, and each line search makes all four of its draws, so that the stream gives
+the same requests whatever the timing of the responses. You run the tests like
+the other top-level tests, for example with
+``dv/run_tests.py --only 'uc3|uc4|pool_|class_stall'``.
 
 .. list-table::
    :header-rows: 1
@@ -796,6 +802,19 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
      - The reads of ``uc4_weights_reads`` with the responder's own weights
        at 4:2:1:1. A read request carries its requester's weight, so the
        shares must still follow 1:1:2:4.
+   * - ``class_stall_isolation``
+     - 200
+     - ``VC_CAP`` 1,024 on VC 0, ``CLASS_LIMIT`` 4 on class 0
+     - Port 0 of instance 0 streams 64 B reads on class 0, and the other
+       seven ports run random 64 to 256 B reads and writes on classes 1 to 3.
+       HBM 1 holds every response of class 0 until port 0 has at least 249
+       class 0 reads that are taken and not at HBM 1, so that its read list
+       leaves fewer than eight entries free (design-review case Q2). The
+       seven other ports and VCs 1 to 3 and 5 to 7 into both instances must
+       each keep at least 95% of their fair share in 20,000 cycles, and VC 0
+       must stay within its cap. Unlike the other tests of this group, a share
+       below target fails the test, and so do two fair-share runs more than
+       one point apart.
    * - ``class_stall_staging``
      - 200
      - reset values: ``CLASS_LIMIT`` 256

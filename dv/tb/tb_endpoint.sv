@@ -1960,6 +1960,7 @@ module tb_endpoint;
   endtask
 
   `include "dv/tb/tbl_tb_iso_tests.svh"
+  `include "dv/tb/tbl_tb_bridge_tests.svh"
 
   initial begin
     int latency;
@@ -2027,7 +2028,7 @@ module tb_endpoint;
       "first_data_flit_lost": txns = 150;
       "reserved_pool_two_ports": txns = 60;
       default: begin
-        if (!iso_setup()) begin
+        if (!iso_setup() && !bridge_setup()) begin
           $display("%s: FAIL (unknown test)", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -2078,6 +2079,7 @@ module tb_endpoint;
       "init_ack_first_seen": test_init_ack_first(txns);
       "first_data_flit_lost": test_first_data_lost(txns);
       "reserved_pool_two_ports": test_reserved_two_ports(txns);
+      "class_stall_isolation": test_class_stall_isolation(60000);
       default: iso_run();
     endcase
     finish("");

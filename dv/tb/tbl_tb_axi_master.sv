@@ -123,6 +123,23 @@ module tbl_tb_axi_master #(
   // Set by a test to start every INCR burst at a multiple of its own size
   bit align_bursts = 1'b0;
 
+  // Set by a test: size of each streamed request, and the address step between them
+  int stream_bytes = 64;
+  int stream_stride = 64;
+
+  // Set by a test to keep random requests off one class, moving each ID to a class of its own
+  int avoid_class = -1;
+
+  // Set by a test so that a seed gives the same requests whatever the timing. The ready draws
+  // then come from a generator of their own, and a line search always makes its four draws.
+  bit steady_stream = 1'b0;
+  bit [63:0] ready_rng;
+
+  function automatic void restart_stream(int stream);
+    rng = rng_seed(2 * stream);
+    ready_rng = rng_seed(2 * stream + 1);
+  endfunction
+
   function automatic int aligned(int offset, int total);
     return align_bursts ? offset - offset % total : offset;
   endfunction
@@ -190,6 +207,7 @@ module tbl_tb_axi_master #(
   function automatic void gen_random(bit same_id);
     txn_t t;
     int   line;
+    int   candidate;
     bit   found;
     t = '0;
     t.user = die_id[peer(INST)];
@@ -197,6 +215,8 @@ module tbl_tb_axi_master #(
     t.is_write = chance(mcfg[M].write_pct);
     t.id = same_id ? 6'(21 + PORT) : 6'(pick(NUM_ID));
     t.qos = same_id ? {2'(mstat[M].generated), 2'(pick(4))} : qos_for(t.id);
+    if (!same_id && avoid_class >= 0 && t.qos[3:2] == 2'(avoid_class))
+      t.qos[3:2] = 2'(avoid_class + 1 + int'(t.id) % 3);
 
     if (mcfg[M].fixed_pct > 0 && chance(mcfg[M].fixed_pct)) begin
       t.is_fixed = 1'b1;
@@ -211,9 +231,12 @@ module tbl_tb_axi_master #(
 
     found = 1'b0;
     line  = 0;
-    for (int tries = 0; tries < 4 && !found; tries++) begin
-      line  = pick(NUM_LINES);
-      found = !line_busy[M*NUM_LINES+line];
+    for (int tries = 0; tries < 4 && !(found && !steady_stream); tries++) begin
+      candidate = pick(NUM_LINES);
+      if (!found && !line_busy[M*NUM_LINES+candidate]) begin
+        line  = candidate;
+        found = 1'b1;
+      end
     end
     if (!found) return;
     t.has_line = 1'b1;
@@ -224,16 +247,18 @@ module tbl_tb_axi_master #(
     enqueue(t);
   endfunction
 
-  // Make the next 64 B full write or read of a stream
+  // Make the next full write or read of a stream
   function automatic void gen_stream(bit is_write);
     txn_t t;
+    int   step;
+    step = (stream_stride > stream_bytes) ? stream_stride : stream_bytes;
     t = '0;
     t.is_write = is_write;
     t.user = die_id[peer(INST)];
     t.id = 6'(stream_index % 8);
     t.qos = 4'h0;
-    t.addr = region_base(M) + 48'(stream_index) * 64;
-    t.len = 8'd0;
+    t.addr = region_base(M) + (48'(stream_index) * 48'(step)) % 48'h10_0000;
+    t.len = 8'(stream_bytes / 64 - 1);
     t.size = 3'd6;
     t.burst = BURST_INCR;
     t.exp_resp = RESP_OKAY;
@@ -352,8 +377,13 @@ module tbl_tb_axi_master #(
     end else begin
       if (bvalid && bready) check_b(M, bid, bresp);
       if (rvalid && rready) check_r(M, rid, rdata, rresp, rlast);
-      bready <= chance(mcfg[M].bready_pct);
-      rready <= chance(mcfg[M].rready_pct);
+      if (steady_stream) begin
+        bready <= int'(rng_next(ready_rng) % 64'd100) < mcfg[M].bready_pct;
+        rready <= int'(rng_next(ready_rng) % 64'd100) < mcfg[M].rready_pct;
+      end else begin
+        bready <= chance(mcfg[M].bready_pct);
+        rready <= chance(mcfg[M].rready_pct);
+      end
     end
   end
 

@@ -11,6 +11,8 @@
   localparam int ISO_ENDLESS = 1 << 24;
   localparam real ISO_SHARE_TARGET = 95.0;
   localparam real ISO_WEIGHT_TOLERANCE = 3.0;
+  localparam real ISO_AGREEMENT_POINTS = 1.0;
+  localparam int ISO_STREAM_BASE = 200;
 
   // Bytes each requester moves, counted on the W and R handshakes
   longint iso_write_bytes[NUM_MASTER];
@@ -23,6 +25,7 @@
   int iso_cap[8];
   int iso_limit[4];
   int iso_misses = 0;
+  real iso_agreement = 0.0;
 
   for (genvar i = 0; i < NUM_INST; i++) begin : g_iso_bytes
     always @(posedge clk) begin
@@ -62,6 +65,27 @@
       6: g_inst[1].g_port[2].u_master.align_bursts = on;
       default: g_inst[1].g_port[3].u_master.align_bursts = on;
     endcase
+  endfunction
+
+  // Restart the request streams of every requester from this seed's own streams
+  function automatic void iso_restart_streams();
+    g_inst[0].g_port[0].u_master.steady_stream = 1'b1;
+    g_inst[0].g_port[1].u_master.steady_stream = 1'b1;
+    g_inst[0].g_port[2].u_master.steady_stream = 1'b1;
+    g_inst[0].g_port[3].u_master.steady_stream = 1'b1;
+    g_inst[1].g_port[0].u_master.steady_stream = 1'b1;
+    g_inst[1].g_port[1].u_master.steady_stream = 1'b1;
+    g_inst[1].g_port[2].u_master.steady_stream = 1'b1;
+    g_inst[1].g_port[3].u_master.steady_stream = 1'b1;
+    g_inst[0].g_port[0].u_master.restart_stream(ISO_STREAM_BASE + 0);
+    g_inst[0].g_port[1].u_master.restart_stream(ISO_STREAM_BASE + 1);
+    g_inst[0].g_port[2].u_master.restart_stream(ISO_STREAM_BASE + 2);
+    g_inst[0].g_port[3].u_master.restart_stream(ISO_STREAM_BASE + 3);
+    g_inst[1].g_port[0].u_master.restart_stream(ISO_STREAM_BASE + 4);
+    g_inst[1].g_port[1].u_master.restart_stream(ISO_STREAM_BASE + 5);
+    g_inst[1].g_port[2].u_master.restart_stream(ISO_STREAM_BASE + 6);
+    g_inst[1].g_port[3].u_master.restart_stream(ISO_STREAM_BASE + 7);
+    $display("[cycle %0d] every requester restarts its request stream from the same seed", cycle);
   endfunction
 
   function automatic void iso_hold(int inst, bit [3:0] classes);
@@ -265,6 +289,57 @@
   function automatic int iso_warmup();
     return 2 * (ccfg[0].latency + ccfg[1].latency) + 2000;
   endfunction
+
+  // Compare one share in two fair-share runs and return their difference in points
+  function automatic real iso_agree_line(string label, string what, longint first, longint second,
+                                         string unit);
+    real points;
+    points = (first + second > 0) ?
+        200.0 * real'((first > second) ? first - second : second - first) / real'(first + second) :
+        100.0;
+    $display("FIGURE %s fair-share runs of %s: %0d and %0d %s, %0.2f points apart",
+             label, what, first, second, unit, points);
+    return points;
+  endfunction
+
+  // Measure the fair shares twice from the same requester streams and keep their mean
+  task automatic iso_fair_runs(string label, bit [NUM_MASTER-1:0] active, int window,
+                               bit [NUM_MASTER-1:0] ports, bit [NUM_INST*8-1:0] vcs,
+                               output longint fair[NUM_MASTER], output longint fair_vc[NUM_INST][8]);
+    longint bytes[2][NUM_MASTER];
+    longint slots[2][NUM_INST][8];
+    real points, worst;
+    for (int run = 0; run < 2; run++) begin
+      iso_restart_streams();
+      iso_start(active);
+      wait_cycles(iso_warmup());
+      iso_window($sformatf("%s, run %0d", label, run + 1), window, 1'b1, 1'b1, bytes[run]);
+      slots[run] = iso_vc_slots;
+      iso_drain($sformatf("fair-share run %0d", run + 1));
+    end
+
+    // Check that the window is long enough for the two runs to agree
+    worst = 0.0;
+    for (int m = 0; m < NUM_MASTER; m++) begin
+      fair[m] = (bytes[0][m] + bytes[1][m]) / 2;
+      if (!ports[m]) continue;
+      points = iso_agree_line(test_name, $sformatf("instance %0d port %0d", m / NUM_PORT,
+                              m % NUM_PORT), bytes[0][m], bytes[1][m], "B");
+      if (points > worst) worst = points;
+    end
+    for (int i = 0; i < NUM_INST; i++)
+    for (int v = 0; v < 8; v++) begin
+      fair_vc[i][v] = (slots[0][i][v] + slots[1][i][v]) / 2;
+      if (!vcs[8*i+v]) continue;
+      points = iso_agree_line(test_name, $sformatf("VC %0d into instance %0d", v, i),
+                              slots[0][i][v], slots[1][i][v], "slots");
+      if (points > worst) worst = points;
+    end
+    $display("FIGURE %s: the two fair-share runs of %0d cycles agree within %0.2f points, required within %0.1f: %s",
+             test_name, window, worst, ISO_AGREEMENT_POINTS,
+             (worst <= ISO_AGREEMENT_POINTS) ? "met" : "MISS");
+    iso_agreement = worst;
+  endtask
 
   // Use case 3: one port holds RREADY low under saturated random traffic
   task automatic test_iso_rready(int window);
