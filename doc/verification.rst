@@ -911,6 +911,42 @@ rule only for a burst whose address is valid at the HBM port. Whether a burst
 whose W beat has been taken ahead of its address must complete is not stated,
 and ``merge_peer_reset`` reports whether that case was reached.
 
+Inbound bridge rates
+--------------------
+
+These tests measure how fast the inbound bridge of instance 1 serves the
+requests of instance 0.
+They run at L = 200 with the HBM model taking an address or beat in every
+cycle and returning read data without gaps. Requesters stream requests on
+class 0, where request ``i`` of a port goes to byte ``i`` times the stride of
+its own range with ID ``i mod 8``. Every byte and response is checked against
+the reference model as in use case 1, and a missed target fails the test.
+
+A flit carries 15 payload slots in two cycles. A read response is one header
+slot and one data slot for each 16 bytes, so the return link carries at most
+1.5 responses of 64 B a cycle. The tests print the read responses sent on the
+return link per cycle and the R beats of each requesting port. One 512-bit
+port takes one R beat a cycle, so a single port can fill at most 66.7%,
+60.0% and 56.7% of the return link with 64, 128 and 256 B responses. The tests
+print that ceiling next to their figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Scenario and pass condition
+   * - ``read_stream_64``, ``read_stream_128``, ``read_stream_256``
+     - Port 0 of instance 0 streams 8,000, 4,000 or 2,000 reads of 64, 128 or
+       256 B at consecutive addresses. The read responses must use at least
+       90% of the flit capacity of the return link in the measurement window.
+       The ``_four_ports`` rows run the same streams from ports 0 to 3.
+   * - ``read_unmerged_one_port``
+     - Port 0 of instance 0 streams 8,000 reads of 64 B, 256 B apart, so that
+       no two share a 256-byte block (design-review case Q1). HBM 1 must take
+       one burst for each read, and the read responses per cycle on the
+       return link must reach at least 90% of the link's 1.5.
+
 Switch-port build
 -----------------
 

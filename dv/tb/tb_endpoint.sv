@@ -2080,6 +2080,10 @@ module tb_endpoint;
       "first_data_flit_lost": test_first_data_lost(txns);
       "reserved_pool_two_ports": test_reserved_two_ports(txns);
       "class_stall_isolation": test_class_stall_isolation(60000);
+      "read_stream_64": test_read_stream(64, 64, bridge_ports(), txns);
+      "read_stream_128": test_read_stream(128, 128, bridge_ports(), txns);
+      "read_stream_256": test_read_stream(256, 256, bridge_ports(), txns);
+      "read_unmerged_one_port": test_read_stream(64, 256, bridge_ports(), txns);
       default: iso_run();
     endcase
     finish("");

@@ -109,9 +109,184 @@
                      iso_misses, ISO_SHARE_TARGET));
   endtask
 
+  localparam int BRIDGE_LINK_SLOTS = 15;
+  localparam int BRIDGE_FLIT_CYCLES = 2;
+  localparam real BRIDGE_LINK_TARGET = 90.0;
+
+  // Message headers sent on each direction in the measurement window, by opcode
+  longint bridge_headers[NUM_INST][4];
+  longint bridge_port_turns[NUM_INST];
+  longint bridge_window_seen[NUM_INST] = '{default: -1};
+  int bridge_last_port[NUM_INST];
+
+  for (genvar d = 0; d < NUM_INST; d++) begin : g_bridge_mon
+    bit [1023:0] beat0;
+    always @(posedge clk) begin
+      bit [2047:0] flit;
+      bit [ 127:0] header;
+      if (bridge_window_seen[d] != window_start) begin
+        bridge_window_seen[d] = window_start;
+        bridge_port_turns[d] = 0;
+        bridge_last_port[d] = -1;
+        for (int k = 0; k < 4; k++) bridge_headers[d][k] = 0;
+      end
+      if (tx_valid[d] === 1'b1 && tx_ready[d] === 1'b1) begin
+        if (tx_sof[d] === 1'b1) begin
+          beat0 = tx_data[d];
+        end else if (ccfg[d].measure) begin
+          flit = {tx_data[d], beat0};
+          if (flit[2:0] == 3'd1)
+            for (int s = 1; s < 16; s++) begin
+              if (flit[64+2*(s-1)+:2] != 2'd1) continue;
+              header = flit[128*s+:128];
+              bridge_headers[d][header[1:0]]++;
+              if (header[1:0] != 2'd1) continue;
+              if (bridge_last_port[d] >= 0 && int'(header[13:12]) != bridge_last_port[d])
+                bridge_port_turns[d]++;
+              bridge_last_port[d] = int'(header[13:12]);
+            end
+        end
+      end
+    end
+  end
+
+  // Stream shape of one requester
+  function automatic void bridge_stream_shape(int m, int bytes, int stride);
+    case (m)
+      0: begin
+        g_inst[0].g_port[0].u_master.stream_bytes  = bytes;
+        g_inst[0].g_port[0].u_master.stream_stride = stride;
+      end
+      1: begin
+        g_inst[0].g_port[1].u_master.stream_bytes  = bytes;
+        g_inst[0].g_port[1].u_master.stream_stride = stride;
+      end
+      2: begin
+        g_inst[0].g_port[2].u_master.stream_bytes  = bytes;
+        g_inst[0].g_port[2].u_master.stream_stride = stride;
+      end
+      3: begin
+        g_inst[0].g_port[3].u_master.stream_bytes  = bytes;
+        g_inst[0].g_port[3].u_master.stream_stride = stride;
+      end
+      default: fail($sformatf("no stream shape for requester %0d", m));
+    endcase
+  endfunction
+
+  // Print a figure against its target and fail on a miss
+  function automatic void bridge_target(string name, real value, real target, string unit);
+    string verdict;
+    verdict = (value >= target) ? "met" : "MISS";
+    $display("FIGURE %s: %0.2f%s, target >= %0.0f%s: %s", name, value, unit, target, unit, verdict);
+    if (verdict != "met")
+      fail($sformatf("%s: %0.2f%s, under the target of %0.0f%s", name, value, unit, target, unit));
+  endfunction
+
+  // Reads of one size streamed from instance 0 on class 0, measured on the return link
+  task automatic test_read_stream(int bytes, int stride, int ports, int per_port);
+    longint slots, capacity, responses, reads, bursts_before, port_beats[NUM_PORT];
+    longint port_waits[NUM_PORT];
+    bit unmerged;
+    real used, rate, link_rate, port_ceiling;
+    int msg_slots;
+    reset_both(20);
+    bring_up();
+    hcfg[1].ready_pct = 100;
+    hcfg[1].rgap_pct  = 0;
+    $display(
+        "%s: registers at reset values; instance 0 ports 0 to %0d stream %0d B reads on class 0, %0d each, addresses %0d B apart",
+        test_name, ports - 1, bytes, per_port, (stride > bytes) ? stride : bytes);
+    for (int p = 0; p < ports; p++) begin
+      iso_streamer(p, MODE_STREAM_RD, 0);
+      bridge_stream_shape(p, bytes, stride);
+      mcfg[p].target = mstat[p].generated + per_port;
+    end
+    bursts_before = hstat[1].rd_bursts;
+    for (int p = 0; p < ports; p++) begin
+      port_beats[p] = iso_read_bytes[p] / ISO_BEAT_BYTES;
+      port_waits[p] = mstat[p].ar_stall;
+    end
+    unmerged = bytes == 64 && stride >= 256;
+    wait_cycles(2);
+    run_window(test_name, NUM_MASTER'((1 << ports) - 1), warmup_cycles(ccfg[0].latency));
+    slots = cstat[1].msg_slots;
+    capacity = BRIDGE_LINK_SLOTS * cstat[1].flits;
+    responses = bridge_headers[1][2];
+    final_checks(1'b1);
+    report_transactions();
+    report_link(1, test_name, 1'b0);
+
+    // Read responses on the return link against the link and the requesting ports
+    msg_slots = 1 + bytes / 16;
+    link_rate = real'(BRIDGE_LINK_SLOTS) / real'(BRIDGE_FLIT_CYCLES * msg_slots);
+    rate = (window_cycles > 0) ? real'(responses) / real'(window_cycles) : 0.0;
+    port_ceiling = 100.0 * real'(ports * msg_slots) * 64.0 / real'(bytes) /
+        (real'(BRIDGE_LINK_SLOTS) / real'(BRIDGE_FLIT_CYCLES));
+    if (port_ceiling > 100.0) port_ceiling = 100.0;
+    for (int p = 0; p < ports; p++) begin
+      port_beats[p] = iso_read_bytes[p] / ISO_BEAT_BYTES - port_beats[p];
+      port_waits[p] = mstat[p].ar_stall - port_waits[p];
+      $display(
+          "FIGURE %s port %0d: %0d R beats and %0d cycles with ARVALID high and ARREADY low over the run",
+          test_name, p, port_beats[p], port_waits[p]);
+    end
+    $display(
+        "FIGURE %s: %0d read responses of %0d slots in %0d cycles, %0.3f per cycle; the link carries %0.3f per cycle",
+        test_name, responses, msg_slots, window_cycles, rate, link_rate);
+    $display(
+        "FIGURE %s: %0d R beats per cycle at the requesting ports carry at most %0.2f%% of the return link's slots",
+        test_name, ports, port_ceiling);
+    reads = ports * per_port;
+    $display("FIGURE %s: HBM 1 took %0d read bursts for %0d reads (%0.2f reads per burst)",
+             test_name, hstat[1].rd_bursts - bursts_before, reads,
+             real'(reads) / real'((hstat[1].rd_bursts > bursts_before) ?
+             hstat[1].rd_bursts - bursts_before : 1));
+    bridge_reached("read responses sent on 1->0 in the window", responses);
+    if (unmerged && hstat[1].rd_bursts - bursts_before != reads)
+      fail($sformatf(
+           "%0d read bursts at HBM 1 for %0d reads that never share a 256 B block",
+           hstat[1].rd_bursts - bursts_before,
+           reads
+           ));
+    used = (capacity > 0) ? 100.0 * real'(slots) / real'(capacity) : 0.0;
+    bridge_target($sformatf("%s flit capacity used 1->0 by read responses (%0d / %0d slots)",
+                            test_name, slots, capacity), used, BRIDGE_LINK_TARGET, "%");
+    if (unmerged)
+      bridge_target($sformatf("%s read responses per cycle on 1->0, of the link's %0.3f",
+                              test_name, link_rate), 100.0 * rate / link_rate,
+                    BRIDGE_LINK_TARGET, "%");
+  endtask
+
+  // Requesting ports of the read streams, one unless +ports says otherwise
+  function automatic int bridge_ports();
+    int ports = 1;
+    void'($value$plusargs("ports=%d", ports));
+    if (ports < 1 || ports > NUM_PORT) begin
+      fail($sformatf("+ports=%0d outside 1 to %0d", ports, NUM_PORT));
+      ports = 1;
+    end
+    return ports;
+  endfunction
+
   // Watchdogs and sizes of the tests in this file
   function automatic bit bridge_setup();
     case (test_name)
+      "read_stream_64": begin
+        watchdog = 80000;
+        txns = 8000;
+      end
+      "read_stream_128": begin
+        watchdog = 80000;
+        txns = 4000;
+      end
+      "read_stream_256": begin
+        watchdog = 80000;
+        txns = 2000;
+      end
+      "read_unmerged_one_port": begin
+        watchdog = 80000;
+        txns = 8000;
+      end
       "class_stall_isolation": watchdog = 400000;
       default: return 1'b0;
     endcase
