@@ -946,6 +946,12 @@ print that ceiling next to their figure.
        no two share a 256-byte block (design-review case Q1). HBM 1 must take
        one burst for each read, and the read responses per cycle on the
        return link must reach at least 90% of the link's 1.5.
+   * - ``write_four_ports_alternate``
+     - Ports 0 to 3 of instance 0 each stream 3,000 full writes of 64 B. The
+       link must carry writes of different ports one after another (the
+       write headers that follow one of another port are counted and must
+       not be zero), and the writes must use at least 90% of the flit
+       capacity from instance 0.
 
 Switch-port build
 -----------------

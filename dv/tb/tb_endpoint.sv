@@ -2083,6 +2083,7 @@ module tb_endpoint;
       "read_stream_64": test_read_stream(64, 64, bridge_ports(), txns);
       "read_stream_128": test_read_stream(128, 128, bridge_ports(), txns);
       "read_stream_256": test_read_stream(256, 256, bridge_ports(), txns);
+      "write_four_ports_alternate": test_write_alternate(txns);
       "read_unmerged_one_port": test_read_stream(64, 256, bridge_ports(), txns);
       default: iso_run();
     endcase

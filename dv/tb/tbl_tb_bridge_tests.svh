@@ -268,6 +268,44 @@
     return ports;
   endfunction
 
+  // Four ports of instance 0 stream 64 B full writes on class 0
+  task automatic test_write_alternate(int per_port);
+    longint slots, capacity, writes, turns, bursts_before;
+    real used;
+    reset_both(20);
+    bring_up();
+    hcfg[1].ready_pct = 100;
+    $display(
+        "%s: registers at reset values; instance 0 ports 0 to 3 stream 64 B full writes on class 0, %0d each",
+        test_name, per_port);
+    for (int p = 0; p < NUM_PORT; p++) begin
+      iso_streamer(p, MODE_STREAM_WR, 0);
+      mcfg[p].target = mstat[p].generated + per_port;
+    end
+    bursts_before = hstat[1].wr_bursts;
+    wait_cycles(2);
+    run_window(test_name, NUM_MASTER'(4'hF), warmup_cycles(ccfg[0].latency));
+    slots = cstat[0].msg_slots;
+    capacity = BRIDGE_LINK_SLOTS * cstat[0].flits;
+    writes = bridge_headers[0][1];
+    turns = bridge_port_turns[0];
+    final_checks(1'b1);
+    report_transactions();
+    report_link(0, test_name, 1'b0);
+    $display(
+        "FIGURE %s: %0d write headers on 0->1 in the window, %0d followed a write of another port (%s)",
+        test_name, writes, turns, pct(turns, (writes > 1) ? writes - 1 : 0));
+    $display("FIGURE %s: %0d flits with three whole 64 B writes of %0d data flits (%s)", test_name,
+             cstat[0].three_write_flits, cstat[0].data_flits,
+             pct(cstat[0].three_write_flits, cstat[0].data_flits));
+    $display("FIGURE %s: HBM 1 took %0d write bursts for %0d writes", test_name,
+             hstat[1].wr_bursts - bursts_before, NUM_PORT * per_port);
+    bridge_reached("writes on 0->1 that followed a write of another port", turns);
+    used = (capacity > 0) ? 100.0 * real'(slots) / real'(capacity) : 0.0;
+    bridge_target($sformatf("%s flit capacity used 0->1 (%0d / %0d slots)", test_name, slots,
+                            capacity), used, BRIDGE_LINK_TARGET, "%");
+  endtask
+
   // Watchdogs and sizes of the tests in this file
   function automatic bit bridge_setup();
     case (test_name)
@@ -286,6 +324,10 @@
       "read_unmerged_one_port": begin
         watchdog = 80000;
         txns = 8000;
+      end
+      "write_four_ports_alternate": begin
+        watchdog = 60000;
+        txns = 3000;
       end
       "class_stall_isolation": watchdog = 400000;
       default: return 1'b0;
