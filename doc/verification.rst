@@ -915,7 +915,7 @@ Inbound bridge rates
 --------------------
 
 These tests measure how fast the inbound bridge of instance 1 serves the
-requests of instance 0.
+requests of instance 0, and how long a read of a busy class can wait there.
 They run at L = 200 with the HBM model taking an address or beat in every
 cycle and returning read data without gaps. Requesters stream requests on
 class 0, where request ``i`` of a port goes to byte ``i`` times the stride of
@@ -952,6 +952,24 @@ print that ceiling next to their figure.
        write headers that follow one of another port are counted and must
        not be zero), and the writes must use at least 90% of the flit
        capacity from instance 0.
+   * - ``read_wait_bound``
+     - ``VC_CAP`` 512 on VC 0 and ``CLASS_LIMIT`` 8 on class 0, and the HBM
+       model answers every burst after 40 cycles, so that the class's
+       transaction indices are freed one at a time. Ports 1 to 3 of instance 0
+       stream 64 B full writes 256 B apart, so that each opens a burst of its
+       own, faster than the class can issue them. After the ramp-up, port 0
+       sends one 64 B read on class 0 (design-review case Q3). The read must
+       end within 2,024 cycles of its AR, while the writes go on for eight
+       times as long. Writes must be waiting in VC 0 of instance 1 when the
+       read is sent, and HBM 1 must take writes of class 0 while it waits.
+
+The specification gives no bound on the wait of a read, so ``read_wait_bound``
+uses one built from the settings above. The read crosses the link twice (2L).
+Its request VC can hold 115 writes ahead of it, (512 + 64) / 5 slots, and the
+class issues them eight at a time, so they take 14 rounds of the HBM latency.
+A fifteenth round is the read's own access. The 1,024 cycles allowed for the
+bridge in ``merge_lone_write`` are added for the bridge's own queues and
+turnarounds.
 
 Switch-port build
 -----------------

@@ -2085,6 +2085,7 @@ module tb_endpoint;
       "read_stream_256": test_read_stream(256, 256, bridge_ports(), txns);
       "write_four_ports_alternate": test_write_alternate(txns);
       "read_unmerged_one_port": test_read_stream(64, 256, bridge_ports(), txns);
+      "read_wait_bound": test_read_wait_bound();
       default: iso_run();
     endcase
     finish("");

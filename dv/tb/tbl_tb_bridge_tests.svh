@@ -306,6 +306,115 @@
                             capacity), used, BRIDGE_LINK_TARGET, "%");
   endtask
 
+  // Write bursts of each class taken by HBM 1
+  longint bridge_hbm_writes[4];
+  always @(posedge clk)
+    if (g_inst[1].m_axi_awvalid === 1'b1 && g_inst[1].m_axi_awready === 1'b1)
+      bridge_hbm_writes[g_inst[1].m_axi_awid[1:0]]++;
+
+  // Review case Q3: one read of a class whose writes take every freed transaction index
+  task automatic test_read_wait_bound();
+    localparam int LATENCY = 200;
+    localparam int LIMIT = 8;
+    localparam int CAP = 512;
+    localparam int WRITE_SLOTS = 5;
+    localparam int WRITES_AHEAD = (CAP + ISO_RESERVED_SLOTS) / WRITE_SLOTS;
+    localparam int HBM_LATENCY = 40;
+    localparam int BRIDGE_ALLOWANCE = 1024;
+
+    // Both crossings, the writes ahead in its VC and its own HBM access, and the bridge allowance
+    localparam int READ_WAIT_BOUND = 2 * LATENCY + (WRITES_AHEAD / LIMIT + 1) * HBM_LATENCY +
+        BRIDGE_ALLOWANCE;
+    localparam int WRITE_CYCLES = 8 * READ_WAIT_BOUND;
+    int cap[8];
+    int limit[4];
+    int reads_before, read_index;
+    longint taken, answered, writes_before, writes_during, give_up, waiting_slots;
+    if (ccfg[0].latency != LATENCY || ccfg[1].latency != LATENCY)
+      fail($sformatf("%s runs at L = %0d, the bound is stated for it", test_name, LATENCY));
+    reset_both(20);
+    bring_up();
+    cap = '{default: ISO_SHARED_SLOTS};
+    cap[0] = CAP;
+    limit = '{default: 256};
+    limit[0] = LIMIT;
+    iso_program(cap, limit, 32'h0101_0101);
+    hcfg[1].ready_pct = 100;
+    hcfg[1].rgap_pct = 0;
+
+    // Answer every write after the same latency, so that the class's indices are freed one at a
+    // time rather than in bunches
+    hcfg[1].min_latency = HBM_LATENCY;
+    hcfg[1].max_latency = HBM_LATENCY;
+    $display(
+        "%s: instance 0 ports 1 to 3 stream 64 B full writes on class 0, each in a 256 B block of its own; port 0 then sends one 64 B read on class 0",
+        test_name);
+    $display(
+        "%s: the read must end within %0d cycles of its AR: 2L, %0d rounds of the HBM latency of %0d for the %0d writes its VC can hold ahead of it and its own access, and %0d for the bridge",
+        test_name, READ_WAIT_BOUND, WRITES_AHEAD / LIMIT + 1, HBM_LATENCY, WRITES_AHEAD,
+        BRIDGE_ALLOWANCE);
+
+    // Start the writes and let them queue in VC 0
+    iso_streamer(0, MODE_STREAM_RD, 0);
+    for (int p = 1; p < NUM_PORT; p++) begin
+      iso_streamer(p, MODE_STREAM_WR, 0);
+      bridge_stream_shape(p, 64, 256);
+    end
+    wait_cycles(2);
+    @(negedge clk);
+    for (int p = 1; p < NUM_PORT; p++) begin
+      mcfg[p].target = ISO_ENDLESS;
+      mcfg[p].go = 1'b1;
+    end
+    wait_cycles(iso_warmup());
+    waiting_slots = iso_vc_occ(1, 0);
+    $display("[cycle %0d] VC 0 of instance 1 holds %0d slots, %0d writes of class 0 at HBM 1",
+             cycle, waiting_slots, bridge_hbm_writes[0]);
+
+    // Send the read and time it from its AR to its last beat
+    reads_before = rd_done[0];
+    read_index = mstat[0].ar_sent;
+    @(negedge clk);
+    mcfg[0].target = mstat[0].generated + 1;
+    mcfg[0].go = 1'b1;
+    while (mstat[0].ar_sent == read_index) @(posedge clk);
+    taken = cycle;
+    writes_before = bridge_hbm_writes[0];
+    give_up = taken + WRITE_CYCLES;
+    while (rd_done[0] == reads_before && cycle < give_up) @(posedge clk);
+    writes_during = bridge_hbm_writes[0] - writes_before;
+    answered = cycle;
+
+    // Stop the writes, then let a read still waiting finish
+    @(negedge clk);
+    for (int p = 1; p < NUM_PORT; p++) mcfg[p].target = mstat[p].generated;
+    $display("[cycle %0d] writes stopped", cycle);
+    while (rd_done[0] == reads_before && cycle < give_up + 8 * READ_WAIT_BOUND) @(posedge clk);
+    if (rd_done[0] != reads_before && answered >= give_up) answered = cycle;
+    iso_drain("writes and the read");
+    final_checks(1'b1);
+    iso_pool_checks();
+    report_transactions();
+    $display(
+        "FIGURE %s: HBM 1 took %0d class 0 writes from the read's AR until it ended or the writes stopped (%0.3f per cycle), CLASS_LIMIT %0d",
+        test_name, writes_during, real'(writes_during) / real'((answered > taken) ?
+        answered - taken : 1), LIMIT);
+    bridge_reached("slots of class 0 writes waiting in VC 0 of instance 1 when the read was sent",
+                   waiting_slots);
+    bridge_reached("class 0 writes issued at HBM 1 while the read waited", writes_during);
+    if (rd_done[0] == reads_before) begin
+      fail($sformatf("the read taken at cycle %0d never ended, writes stopped at cycle %0d", taken,
+                     give_up));
+    end else begin
+      $display("FIGURE %s: the read ended %0d cycles after its AR, bound %0d: %s", test_name,
+               answered - taken, READ_WAIT_BOUND,
+               (answered - taken <= READ_WAIT_BOUND) ? "met" : "MISS");
+      if (answered - taken > READ_WAIT_BOUND)
+        fail($sformatf("the read ended %0d cycles after its AR, over the bound of %0d",
+                       answered - taken, READ_WAIT_BOUND));
+    end
+  endtask
+
   // Watchdogs and sizes of the tests in this file
   function automatic bit bridge_setup();
     case (test_name)
@@ -330,6 +439,7 @@
         txns = 3000;
       end
       "class_stall_isolation": watchdog = 400000;
+      "read_wait_bound": watchdog = 150000;
       default: return 1'b0;
     endcase
     return 1'b1;
