@@ -775,14 +775,14 @@ the other top-level tests, for example with
      - Port 0 of instance 0 holds ``RREADY`` low while the other seven ports
        run random 64 to 256 B reads and writes. It must run out of read tags
        (``ARREADY`` low for at least half the window). Each other port must
-       move at least 95% of its fair share in 20,000 cycles.
+       move at least 95% of its fair share in 60,000 cycles.
    * - ``uc3_hbm_stall_l200``, ``uc3_hbm_stall_l400``
      - 200, 400
      - ``VC_CAP`` 2,048 on every VC, ``CLASS_LIMIT`` 64 on every class
      - Port p of instance 0 sends class p. Port 0 streams 256 B writes, and
        ports 1 to 3 run random reads and writes. HBM 1 holds every response of
        class 0 until VC 0 has filled to its cap. Ports 1 to 3 (VCs 1 to 3 and
-       5 to 7) must each move at least 95% of their fair share in 20,000
+       5 to 7) must each move at least 95% of their fair share in 60,000
        cycles.
    * - ``uc4_weights_writes``, ``uc4_weights_writes_l200``
      - 400, 200
@@ -811,7 +811,7 @@ the other top-level tests, for example with
        class 0 reads that are taken and not at HBM 1, so that its read list
        leaves fewer than eight entries free (design-review case Q2). The
        seven other ports and VCs 1 to 3 and 5 to 7 into both instances must
-       each keep at least 95% of their fair share in 20,000 cycles, and VC 0
+       each keep at least 95% of their fair share in 60,000 cycles, and VC 0
        must stay within its cap. Unlike the other tests of this group, a share
        below target fails the test, and so do two fair-share runs more than
        one point apart.
@@ -845,13 +845,17 @@ the other top-level tests, for example with
        stop when the window ends.
 
 The fair share of a port in use case 3 is the number of bytes it moves over
-the same window in the same traffic with the stalled port (or class) idle,
-measured in a first phase of the same run. The fair share of a VC is the
-slots it carries in that phase. A stall that holds only the stalled port's
-tags and its VC's cap leaves the others as if that port were idle, so this is
-the share the other ports and VCs must keep. The two phases draw different
-random requests from the same distribution, so each share also carries the
-sampling noise of a 20,000-cycle window. ``uc3_rready`` prints the shares of
+the same window from the same request streams with the stalled port (or class)
+idle, or answered in ``class_stall_isolation``. The fair share of a VC is the
+slots it carries in that run. A stall that holds only the stalled port's tags
+and its VC's cap leaves the others as if that port were idle, so this is the
+share the other ports and VCs must keep. Before each run every requester
+restarts its stream from the same seed, so the runs with and without the stall
+offer the same requests, and only their timing differs. The run without the
+stall is made twice, and the fair share is the mean of the two. Each test
+prints how far apart the two runs are for every share it checks, in points of
+their mean, and the window is long enough only when every share of the two
+runs agrees within one point. ``uc3_rready`` prints the shares of
 the seven other ports and of all eight VCs in each direction, and
 ``uc3_hbm_stall`` those of ports 1 to 3 and of VCs 1 to 3 and 5 to 7. The
 weighted share in use case 4

@@ -355,19 +355,17 @@
         "%s: instance 0 port 0 holds RREADY low; the other seven ports run random 64 to 256 B reads and writes",
         test_name);
     $display(
-        "%s: a port's fair share is the bytes it moves (W and R beats) in the same traffic with port 0 idle",
+        "%s: a port's fair share is the bytes it moves (W and R beats) from the same request streams with port 0 idle, the mean of two runs",
         test_name);
     for (int m = 0; m < NUM_MASTER; m++) iso_requester(m, 50, 0, -1);
 
-    // Measure the fair shares with the stalled port idle
-    iso_start(~NUM_MASTER'(1 << STALLED));
-    wait_cycles(iso_warmup());
-    iso_window("fair share, port 0 idle", window, 1'b1, 1'b1, fair);
-    fair_vc = iso_vc_slots;
-    iso_drain("fair share run");
+    // Measure the fair shares twice with the stalled port idle
+    iso_fair_runs("fair share, port 0 idle", ~NUM_MASTER'(1 << STALLED), window,
+                  ~NUM_MASTER'(1 << STALLED), '1, fair, fair_vc);
 
     // Hold RREADY low until the port runs out of read tags
     mcfg[STALLED].rready_pct = 0;
+    iso_restart_streams();
     iso_start('1);
     last = mstat[STALLED].ar_stall;
     for (int k = 0; k < 200; k++) begin
@@ -419,20 +417,18 @@
         "%s: instance 0 port p sends class p; port 0 streams 256 B writes, ports 1 to 3 random 64 to 256 B reads and writes",
         test_name);
     $display(
-        "%s: a VC pair's fair share is the bytes its port moves (W and R beats) in the same traffic with port 0 idle",
+        "%s: a VC pair's fair share is the bytes its port moves (W and R beats) from the same request streams with port 0 idle, the mean of two runs",
         test_name);
     iso_requester(0, 100, 256, 0);
     for (int p = 1; p < NUM_PORT; p++) iso_requester(p, 50, 0, p);
 
-    // Measure the fair shares with class 0 idle
-    iso_start(NUM_MASTER'(4'b1110));
-    wait_cycles(iso_warmup());
-    iso_window("fair share, class 0 idle", window, 1'b1, 1'b1, fair);
-    fair_vc = iso_vc_slots;
-    iso_drain("fair share run");
+    // Measure the fair shares twice with class 0 idle
+    iso_fair_runs("fair share, class 0 idle", NUM_MASTER'(4'b1110), window, NUM_MASTER'(4'b1110),
+                  {8'b0000_1110, 8'b1110_0000}, fair, fair_vc);
 
     // Stall class 0 at HBM 1 until VC 0 fills to its cap
     iso_hold(1, 4'b0001);
+    iso_restart_streams();
     iso_start(NUM_MASTER'(4'b1111));
     iso_wait_occupancy(0, CAP, 5 * iso_warmup(), "VC 0 at its cap");
     wait_cycles(iso_warmup());
