@@ -813,10 +813,16 @@ test. The README lists it with the test that measured it.
 
 Caps are chosen per test, because one cap cannot serve both a single busy VC
 and isolation (see the closing remark of the first review in Design review).
-Two testbench controls serve these tests: the HBM model can hold the B and R
-responses of chosen classes, and a requester model can start every INCR burst
-at a multiple of its own size. You run the tests like the other top-level
-tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
+Four testbench controls serve these tests: the HBM model can hold the B and R
+responses of chosen classes, a requester model can start every INCR burst at a
+multiple of its own size, it can keep its random requests off one class (an ID
+drawn on that class moves to one of the other three, the same one for every
+request of that ID), and it can restart its request stream from a seed. After a
+restart the ready draws of its B and R channels come from a generator of their
+own, and each line search makes all four of its draws, so that the stream gives
+the same requests whatever the timing of the responses. You run the tests like
+the other top-level tests, for example with
+``dv/run_tests.py --only 'uc3|uc4|pool_|class_stall'``.
 
 .. list-table::
    :header-rows: 1
@@ -832,14 +838,14 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
      - Port 0 of instance 0 holds ``RREADY`` low while the other seven ports
        run random 64 to 256 B reads and writes. It must run out of read tags
        (``ARREADY`` low for at least half the window). Each other port must
-       move at least 95% of its fair share in 20,000 cycles.
+       move at least 95% of its fair share in 60,000 cycles.
    * - ``uc3_hbm_stall_l200``, ``uc3_hbm_stall_l400``
      - 200, 400
      - ``VC_CAP`` 2,048 on every VC, ``CLASS_LIMIT`` 64 on every class
      - Port p of instance 0 sends class p. Port 0 streams 256 B writes, and
        ports 1 to 3 run random reads and writes. HBM 1 holds every response of
        class 0 until VC 0 has filled to its cap. Ports 1 to 3 (VCs 1 to 3 and
-       5 to 7) must each move at least 95% of their fair share in 20,000
+       5 to 7) must each move at least 95% of their fair share in 60,000
        cycles.
    * - ``uc4_weights_writes``, ``uc4_weights_writes_l200``
      - 400, 200
@@ -859,6 +865,19 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
      - The reads of ``uc4_weights_reads`` with the responder's own weights
        at 4:2:1:1. A read request carries its requester's weight, so the
        shares must still follow 1:1:2:4.
+   * - ``class_stall_isolation``
+     - 200
+     - ``VC_CAP`` 1,024 on VC 0, ``CLASS_LIMIT`` 4 on class 0
+     - Port 0 of instance 0 streams 64 B reads on class 0, and the other
+       seven ports run random 64 to 256 B reads and writes on classes 1 to 3.
+       HBM 1 holds every response of class 0 until port 0 has at least 249
+       class 0 reads that are taken and not at HBM 1, so that its read list
+       leaves fewer than eight entries free (design-review case Q2). The
+       seven other ports and VCs 1 to 3 and 5 to 7 into both instances must
+       each keep at least 95% of their fair share in 60,000 cycles, and VC 0
+       must stay within its cap. Unlike the other tests of this group, a share
+       below target fails the test, and so do two fair-share runs more than
+       one point apart.
    * - ``class_stall_staging``
      - 200
      - reset values: ``CLASS_LIMIT`` 256
@@ -889,13 +908,17 @@ tests, for example with ``dv/run_tests.py --only 'uc3|uc4|pool_'``.
        stop when the window ends.
 
 The fair share of a port in use case 3 is the number of bytes it moves over
-the same window in the same traffic with the stalled port (or class) idle,
-measured in a first phase of the same run. The fair share of a VC is the
-slots it carries in that phase. A stall that holds only the stalled port's
-tags and its VC's cap leaves the others as if that port were idle, so this is
-the share the other ports and VCs must keep. The two phases draw different
-random requests from the same distribution, so each share also carries the
-sampling noise of a 20,000-cycle window. ``uc3_rready`` prints the shares of
+the same window from the same request streams with the stalled port (or class)
+idle, or answered in ``class_stall_isolation``. The fair share of a VC is the
+slots it carries in that run. A stall that holds only the stalled port's tags
+and its VC's cap leaves the others as if that port were idle, so this is the
+share the other ports and VCs must keep. Before each run every requester
+restarts its stream from the same seed, so the runs with and without the stall
+offer the same requests, and only their timing differs. The run without the
+stall is made twice, and the fair share is the mean of the two. Each test
+prints how far apart the two runs are for every share it checks, in points of
+their mean, and the window is long enough only when every share of the two
+runs agrees within one point. ``uc3_rready`` prints the shares of
 the seven other ports and of all eight VCs in each direction, and
 ``uc3_hbm_stall`` those of ports 1 to 3 and of VCs 1 to 3 and 5 to 7. The
 weighted share in use case 4
@@ -954,6 +977,66 @@ The specification gives no bound on the time to a B response, so
 rule only for a burst whose address is valid at the HBM port. Whether a burst
 whose W beat has been taken ahead of its address must complete is not stated,
 and ``merge_peer_reset`` reports whether that case was reached.
+
+Inbound bridge rates
+--------------------
+
+These tests measure how fast the inbound bridge of instance 1 serves the
+requests of instance 0, and how long a read of a busy class can wait there.
+They run at L = 200 with the HBM model taking an address or beat in every
+cycle and returning read data without gaps. Requesters stream requests on
+class 0, where request ``i`` of a port goes to byte ``i`` times the stride of
+its own range with ID ``i mod 8``. Every byte and response is checked against
+the reference model as in use case 1, and a missed target fails the test.
+
+A flit carries 15 payload slots in two cycles. A read response is one header
+slot and one data slot for each 16 bytes, so the return link carries at most
+1.5 responses of 64 B a cycle. The tests print the read responses sent on the
+return link per cycle and the R beats of each requesting port. One 512-bit
+port takes one R beat a cycle, so a single port can fill at most 66.7%,
+60.0% and 56.7% of the return link with 64, 128 and 256 B responses. The tests
+print that ceiling next to their figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Scenario and pass condition
+   * - ``read_stream_64``, ``read_stream_128``, ``read_stream_256``
+     - Port 0 of instance 0 streams 8,000, 4,000 or 2,000 reads of 64, 128 or
+       256 B at consecutive addresses. The read responses must use at least
+       90% of the flit capacity of the return link in the measurement window.
+       The ``_four_ports`` rows run the same streams from ports 0 to 3.
+   * - ``read_unmerged_one_port``
+     - Port 0 of instance 0 streams 8,000 reads of 64 B, 256 B apart, so that
+       no two share a 256-byte block (design-review case Q1). HBM 1 must take
+       one burst for each read, and the read responses per cycle on the
+       return link must reach at least 90% of the link's 1.5.
+   * - ``write_four_ports_alternate``
+     - Ports 0 to 3 of instance 0 each stream 3,000 full writes of 64 B. The
+       link must carry writes of different ports one after another (the
+       write headers that follow one of another port are counted and must
+       not be zero), and the writes must use at least 90% of the flit
+       capacity from instance 0.
+   * - ``read_wait_bound``
+     - ``VC_CAP`` 512 on VC 0 and ``CLASS_LIMIT`` 8 on class 0, and the HBM
+       model answers every burst after 40 cycles, so that the class's
+       transaction indices are freed one at a time. Ports 1 to 3 of instance 0
+       stream 64 B full writes 256 B apart, so that each opens a burst of its
+       own, faster than the class can issue them. After the ramp-up, port 0
+       sends one 64 B read on class 0 (design-review case Q3). The read must
+       end within 2,024 cycles of its AR, while the writes go on for eight
+       times as long. Writes must be waiting in VC 0 of instance 1 when the
+       read is sent, and HBM 1 must take writes of class 0 while it waits.
+
+The specification gives no bound on the wait of a read, so ``read_wait_bound``
+uses one built from the settings above. The read crosses the link twice (2L).
+Its request VC can hold 115 writes ahead of it, (512 + 64) / 5 slots, and the
+class issues them eight at a time, so they take 14 rounds of the HBM latency.
+A fifteenth round is the read's own access. The 1,024 cycles allowed for the
+bridge in ``merge_lone_write`` are added for the bridge's own queues and
+turnarounds.
 
 Switch-port build
 -----------------

@@ -1960,6 +1960,7 @@ module tb_endpoint;
   endtask
 
   `include "dv/tb/tbl_tb_iso_tests.svh"
+  `include "dv/tb/tbl_tb_bridge_tests.svh"
 
   initial begin
     int latency;
@@ -2008,8 +2009,8 @@ module tb_endpoint;
       "uc1_class_change": txns = 1500;
       "uc5_credit": txns = 1500;
       "lossy_timeout": txns = 300;
-      "uc3_rready": watchdog = 120000;
-      "uc3_hbm_stall": watchdog = 120000;
+      "uc3_rready": watchdog = 320000;
+      "uc3_hbm_stall": watchdog = 320000;
       "uc4_weights_writes": watchdog = 130000;
       "uc4_weights_reads": watchdog = 130000;
       "uc4_weights_reads_mixed": watchdog = 130000;
@@ -2027,7 +2028,7 @@ module tb_endpoint;
       "first_data_flit_lost": txns = 150;
       "reserved_pool_two_ports": txns = 60;
       default: begin
-        if (!iso_setup()) begin
+        if (!iso_setup() && !bridge_setup()) begin
           $display("%s: FAIL (unknown test)", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -2060,8 +2061,8 @@ module tb_endpoint;
       "uc1_class_change": test_class_change(latency, txns);
       "uc5_credit": test_window(latency, txns, "uc5_credit", 1'b1);
       "lossy_timeout": test_timeout(txns);
-      "uc3_rready": test_iso_rready(20000);
-      "uc3_hbm_stall": test_iso_hbm_stall(20000);
+      "uc3_rready": test_iso_rready(60000);
+      "uc3_hbm_stall": test_iso_hbm_stall(60000);
       "uc4_weights_writes": test_iso_weights(1'b1, share_window, 32'h0402_0101);
       "uc4_weights_reads": test_iso_weights(1'b0, share_window, 32'h0402_0101);
       "uc4_weights_reads_mixed": test_iso_weights(1'b0, share_window, 32'h0101_0204);
@@ -2078,6 +2079,13 @@ module tb_endpoint;
       "init_ack_first_seen": test_init_ack_first(txns);
       "first_data_flit_lost": test_first_data_lost(txns);
       "reserved_pool_two_ports": test_reserved_two_ports(txns);
+      "class_stall_isolation": test_class_stall_isolation(60000);
+      "read_stream_64": test_read_stream(64, 64, bridge_ports(), txns);
+      "read_stream_128": test_read_stream(128, 128, bridge_ports(), txns);
+      "read_stream_256": test_read_stream(256, 256, bridge_ports(), txns);
+      "write_four_ports_alternate": test_write_alternate(txns);
+      "read_unmerged_one_port": test_read_stream(64, 256, bridge_ports(), txns);
+      "read_wait_bound": test_read_wait_bound();
       default: iso_run();
     endcase
     finish("");
