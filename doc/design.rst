@@ -541,25 +541,29 @@ behind it were issued (review case Q3).
 Read queue changes under review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two changes below answer review cases Q1 and Q3. They are drafts for
-review and are not built.
+The two changes below answer review cases Q1 and Q3. They were reviewed from
+the documents, and the text below holds the fixes of that review's findings
+(cases D1 to D3 of the design review). Neither change is built.
 
 Two banks per port
    Each port keeps its 256 entries in two single-port banks of 128, each with
-   its own free list. In every cycle, a refill reads the bank that holds the
-   head of its list, and an arriving burst is written to the other bank. When
-   nothing is refilled, the arrival takes the bank with more free entries. A
-   next pointer holds a bank bit beside a 7-bit index, so a list runs across
-   both banks. The parser opens read bursts only while each bank has at least
-   eight free entries, so the bank that an arrival needs always has a place,
-   and a refill never waits for an arrival. One list can then be refilled in
-   every cycle while bursts arrive, and one port of unmerged 64-byte reads is
-   issued at one burst per cycle, the rate of the HBM address channel. The
-   return link would take 1.5 such responses per cycle, which one address per
-   cycle cannot give without merging. The banks need 16 macros of 256 x 256
-   bits in place of 8, half of each unused. A two-port RAM per port would give
-   the same rate with one write and one read in every cycle, but from the
-   register-file macros of 128 x 64 bits it needs 12 of them per port.
+   its own free list. An arriving burst takes a bank with a free entry,
+   preferring the bank that no refill reads in that cycle, and when the only
+   bank with room is the one a refill wants, the refill waits a cycle. A next
+   pointer holds a bank bit beside a 7-bit index, so a list runs across both
+   banks. The parser opens the read bursts of a port on the free entries of
+   both banks together, at least eight of them, and the read queues give the
+   parser that total per port, so all 256 entries can be used. One peer has
+   at most 256 reads of a port outstanding, so the queues still never fill
+   with one peer, and a stalled class cannot take the room of another class
+   of its port. While both banks have room, one list can be refilled in every
+   cycle while bursts arrive, and one port of unmerged 64-byte reads is issued
+   at one burst per cycle, the rate of the HBM address channel. The return link
+   would take 1.5 such responses per cycle, which one address per cycle cannot
+   give without merging. The banks need 16 macros of 256 x 256 bits in place
+   of 8, half of each unused. A two-port RAM per port would give the same rate
+   with one write and one read in every cycle, but from the register-file
+   macros of 128 x 64 bits it needs 12 of them per port.
 
    When a refill reads the last entry of a list in the RAM in the cycle that a
    burst of the same list arrives, the new entry becomes the list's RAM head at
@@ -569,15 +573,18 @@ Two banks per port
 
 Reads ahead of writes in a full class
    The read queues raise a registered wait bit for class c while a list of the
-   class offers a head burst with a positive deficit and the class has no room
-   for it under ``CLASS_LIMIT`` or in its staging rows. While the bit is set,
-   the parser opens no write of class c. Holding writes of a class that is
-   already over a lowered limit costs nothing, because they could not open
-   either. The next retire of the class then leaves its index to the read:
-   the class check passes one cycle after the retire, the read is picked, and
-   it enters the issue queue in the cycle after. The bit falls when a read of
-   the class is taken. The pick asks for the rows of the head burst (one or
-   two) in place of two.
+   class offers a head burst with a positive deficit, the staging rows of the
+   class have room for that burst, and the class has no transaction index left
+   under ``CLASS_LIMIT``. While the bit is set, the parser opens no write of
+   class c. Writes are never held for staging rows, because the rows of a
+   class fill whenever its responses back up, for example behind a port that
+   holds ``RREADY`` low, and holding the writes of every other port then would
+   break their share. Holding writes of a class that is already over a lowered
+   limit costs nothing, because they could not open either. The next retire of
+   the class then leaves its index to the read: the class check passes one
+   cycle after the retire, the read is picked, and it enters the issue queue
+   in the cycle after. The bit falls when a read of the class is taken. The
+   pick asks for the rows of the head burst (one or two) in place of two.
 
    To keep writes from waiting behind a steady run of reads in turn, each class
    keeps a turn bit. When both a read and a write of a full class wait, the
@@ -586,12 +593,14 @@ Reads ahead of writes in a full class
    that waits for a free index of the whole table, not of its class, is not
    helped by this change.
 
-   The bound to be given to users is that, while a read of class c heads its
-   list and is next in its class, at most one write of class c opens ahead of
-   it, so the read takes an index no later than the second retire of its class.
-   In the ``axi_in`` case the indices before the read went to writes, and the
-   read must be issued within 16 cycles of the first retire after it arrived,
-   with HBM always ready.
+   The bound to be given to users, with its condition, is that while a read of
+   class c heads its list, is next in its class and has the staging rows it
+   needs, and while the whole table has a free index beyond those its class
+   may take, at most one write of class c opens ahead of it. The read then
+   takes an index no later than the second retire of its class. A test of the
+   bound must hold both conditions. In the ``axi_in`` case they hold, the
+   indices before the read went to writes, and the read must be issued within
+   16 cycles of the first retire after it arrived, with HBM always ready.
 
 Response emitters
 ~~~~~~~~~~~~~~~~~

@@ -6,9 +6,10 @@ in it and who were given only the requirements and the plan. Each finding below
 came with a concrete failing case. The plan was fixed for every finding, and each
 has a test or run that covers it. The second table holds the cases of a later
 review of the plan and the requirements, in which nothing was run. The third
-holds the review of four later changes to the architecture, and the fourth the
-review of the read queues and grouped read responses, both made from the
-documents alone. Each says for each case whether the design has been changed.
+holds the review of four later changes to the architecture, the fourth the
+review of the read queues and grouped read responses, and the fifth the review
+of the changes drafted for two of its cases, all made from the documents
+alone. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -392,3 +393,55 @@ row of a group) were corrected.
      - the limit and the shared weight are stated in the interface, and the
        lists are still keyed by port and class; not tested, because the
        endpoint has a single peer
+
+Review of the drafted read queue changes
+----------------------------------------
+
+The reviewed changes are the two banks per port drafted for Q1 and the reads
+ahead of writes drafted for Q3. The fixes below are worked into the drafts in
+the design, and neither change is built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Class 0 of port 0 stalls at HBM. Its arrivals go to the bank that no
+       refill reads, so while the class 1 lists of port 0 are refilled from
+       bank B, class 0 fills bank A. Bank A falls under eight free entries
+       with fewer than 256 reads of the port outstanding, the parser stops the
+       port's reads, and the class 1 reads of port 0 and the VC behind them
+       wait until class 0 moves again.
+     - high
+     - An arrival takes any bank with room, and a refill of that bank waits a
+       cycle when the arrival needs it. The parser opens a port's reads on the
+       free entries of both banks together, which the read queues give it per
+       port, as the parser's check for Q2 needs.
+     - not built; no test yet. ``axi_in`` (unmerged reads of one port) reaches
+       Q1 but not this case.
+   * - D2
+     - One port holds ``RREADY`` low, the responses of its class back up and
+       the class's staging rows fill. A wait bit raised for missing staging
+       rows then holds every write of that class from every other port, which
+       breaks their share in use case 3.
+     - high
+     - Raise the wait bit only when the read has its staging rows and waits
+       for a transaction index of its class, and never hold writes for
+       staging rows.
+     - not built; to be run with ``uc3_rready_l200`` once built
+   * - D3
+     - A read that waits for a free index of the whole table, not of its
+       class, is not helped, because writes of other classes are never held,
+       so an unconditional bound on the wait is false.
+     - medium
+     - Give the bound in the interface with its condition (the read has its
+       staging rows and the table has a free index beyond its class), and
+       test it only under that condition.
+     - not built; ``axi_in`` (a read among writes at ``CLASS_LIMIT`` 8) holds
+       the condition and checks a wait of at most 16 cycles, listed as a known
+       issue until the change is built
