@@ -932,7 +932,11 @@ slot and one data slot for each 16 bytes, so the return link carries at most
 return link per cycle and the R beats of each requesting port. One 512-bit
 port takes one R beat a cycle, so a single port can fill at most 66.7%,
 60.0% and 56.7% of the return link with 64, 128 and 256 B responses. The tests
-print that ceiling next to their figure.
+print that ceiling next to their figure. A port also has only 256 read tags,
+and each is held for a round trip of at least 2L plus the HBM latency, so one
+port of 64 B reads fills at most about 40% of the return link at L = 200. The
+single-port rows therefore cannot reach their target whatever the bridge does,
+and the ``_four_ports`` rows measure the bridge itself.
 
 .. list-table::
    :header-rows: 1
