@@ -744,6 +744,8 @@ reported counts within the pending counts  ``a_field_0_count``, ``a_field_1_coun
                                            ``a_payload_count``
 distinct slot-0 fields, one-hot picks      ``a_fields_distinct``, ``a_first_onehot``,
                                            ``a_second_onehot``, ``a_picks_differ``
+occupancy counts plus the slots in the     ``a_occ_kept`` and ``a_shared_kept`` in the
+input stages equal the slots held          occupancy checker
 free count plus rows held is the bank      ``a_bank_rows_conserved`` in the receive
 size                                       buffer checker
 no held row handed out again               ``a_alloc_free_row`` in the receive buffer

@@ -12,6 +12,7 @@ dv/checkers/tbl_replay_chk.sv
 dv/checkers/tbl_rx_check_chk.sv
 dv/checkers/tbl_rx_unpack_chk.sv
 dv/checkers/tbl_rxbuf_chk.sv
+dv/checkers/tbl_rxbuf_occ_chk.sv
 dv/checkers/tbl_tx_align_chk.sv
 dv/checkers/tbl_tx_arb_chk.sv
 dv/checkers/tbl_tx_commit_chk.sv

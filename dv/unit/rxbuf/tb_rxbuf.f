@@ -10,5 +10,6 @@ rtl/link/tbl_rxbuf.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
 dv/checkers/tbl_rxbuf_chk.sv
+dv/checkers/tbl_rxbuf_occ_chk.sv
 dv/unit/rxbuf/tb_rxbuf_env.sv
 dv/unit/rxbuf/tb_rxbuf.sv
