@@ -13,5 +13,6 @@ dv/models/fakeregfile_128x64.v
 dv/models/fakeregfile_64x64.v
 dv/models/fakeregfile_32x46.v
 dv/checkers/tbl_rxbuf_chk.sv
+dv/checkers/tbl_rxbuf_occ_chk.sv
 dv/unit/rxbuf/tb_rxbuf_env.sv
 dv/unit/rxbuf/tb_rxbuf.sv
