@@ -436,25 +436,30 @@ A row that lands in the cycle it is needed is taken from the buffer's response
 directly, and that choice is also made ahead of the parse result.
 
 ``tbl_axi_in_req`` parses up to two headers per cycle from one VC and merges
-them into the open bursts of ``tbl_axi_in_open`` (see below). Its
-``tbl_axi_in_take`` makes the join, open and close decisions for each of the
-eight slots where the first header may start, from flops, together with the
-state the parser carries into the next cycle, and the position of the first
-header, added from the open message's remaining count, selects one of them.
-The decode gives the position of each header's next header one-hot, so the
-second header of every start slot is selected without a wide multiplexer, and
-the match of each open burst's class with the parser's VC is kept in a flop
-that is set for the next VC as the parser moves. ``tbl_axi_in_steer`` works out
-the burst position of every slot of the row from the header positions alone,
-and the decisions only gate its data bits. The parser stays on a VC for 16
-cycles while other VCs have rows, and leaves it at a message boundary from a
-cycle in which it parses, so a turn costs no cycle. It parses through a flush,
-because every result that leaves it is either gated by the flush or dropped by
-it. ``tbl_axi_in_img`` takes the parser's slot positions one cycle later and
-writes the data and strobe slots into the 2,048-bit image of their burst. A
-closing burst leaves the parser with its message list as it stood before the
-cycle, because only the first header can append to a burst that closes in the
-same cycle, and the image stage adds that message.
+them into the open bursts of ``tbl_axi_in_open`` (see below). In its
+``tbl_axi_in_decide``, two copies of ``tbl_axi_in_take`` make the join, open
+and close decisions for each of the eight slots where the first header may
+start, from flops, together with the state the parser carries into the next
+cycle. The copies differ only in the room for a write open, which comes late
+from ``tbl_axi_in_txn``. The position of the first header, added from the open
+message's remaining count, selects one slot of each copy, and the room then
+chooses between the two. The decode gives the position of each header's next
+header one-hot, and whether it lies in the row, so the second header of every
+start slot is selected without a wide multiplexer or a compare with the row's
+end, and the match of each open burst's class with the parser's VC is kept in a
+flop that is set for the next VC as the parser moves.
+
+``tbl_axi_in_steer`` works out the burst position of every slot of the row from
+the header positions alone, and the decisions only gate its data bits. The
+parser stays on a VC for 16 cycles while other VCs have rows, and leaves it at
+a message boundary from a cycle in which it parses, so a turn costs no cycle.
+It parses through a flush, because every result that leaves it is either gated
+by the flush or dropped by it. ``tbl_axi_in_img`` takes the parser's slot
+positions one cycle later and writes the data and strobe slots into the
+2,048-bit image of their burst. A closing burst leaves the parser with its
+message list as it stood before the cycle, because only the first header can
+append to a burst that closes in the same cycle, and the image stage adds that
+message.
 
 Closed write bursts enter the issue queue of ``tbl_axi_in_issue`` as they
 close. Closed read bursts wait in the read queues of ``tbl_axi_in_rdq`` (see

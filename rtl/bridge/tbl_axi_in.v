@@ -60,7 +60,7 @@ module tbl_axi_in (
   wire [3:0] ib_unused_avail = rb_vc_avail[7:4];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam integer DEC_W = 28;
+  localparam integer DEC_W = 29;
 
   wire [1023:0] hd_row;
   wire [8*DEC_W-1:0] hd_dec;
@@ -70,6 +70,7 @@ module tbl_axi_in (
   wire [3:0] vc_last;
   wire [1:0] pr_vc;
   wire [1:0] pr_vc_next;
+  wire pr_move;
   wire [1:0] pr_other_vc;
   wire hd_valid;
   wire pr_pop;
@@ -205,6 +206,7 @@ module tbl_axi_in (
       .cn_free_cnt  (cn_free_cnt),
       .pr_vc        (pr_vc),
       .pr_vc_next   (pr_vc_next),
+      .pr_move      (pr_move),
       .pr_other_vc  (pr_other_vc),
       .pr_pop       (pr_pop),
       .pr_adv       (pr_adv),
@@ -235,6 +237,7 @@ module tbl_axi_in (
       .vc_last      (vc_last),
       .pr_vc        (pr_vc),
       .pr_vc_next   (pr_vc_next),
+      .pr_move      (pr_move),
       .pr_other_vc  (pr_other_vc),
       .pr_pop       (pr_pop),
       .pr_adv       (pr_adv),

@@ -1,7 +1,7 @@
 // Inbound bridge receive buffer consumer
 
 module tbl_axi_in_fetch #(
-    parameter integer DEC_W = 28
+    parameter integer DEC_W = 29
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,6 +21,7 @@ module tbl_axi_in_fetch #(
     output wire [4:0] cn_free_cnt,
     input wire [1:0] pr_vc,
     input wire [1:0] pr_vc_next,
+    input wire pr_move,
     input wire [1:0] pr_other_vc,
     input wire pr_pop,
     input wire pr_adv,
@@ -172,10 +173,11 @@ module tbl_axi_in_fetch #(
   reg [4:0] ld_ext;
   reg [1:0] ld_nstrb;
   reg [4:0] ld_total[0:7];
+  reg [4:0] ld_lenv[0:7];
+  reg [4:0] ld_less[0:7];
   reg [4:0] ld_next[0:7];
   reg [4:0] ld_epos[0:7];
   reg [5:0] ld_epos_w;
-  reg [2:0] ld_at;
   reg ld_cont;
   reg [7:0] ld_nx;
   reg [63:0] ld_join;
@@ -191,6 +193,8 @@ module tbl_axi_in_fetch #(
       ld_ext = ld_read[k] ? ld_hdr[TBL_H_RLEN_LSB+:5] : ld_len;
       ld_nstrb = ld_hdr[TBL_H_PARTIAL] ? ((ld_len > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
       ld_total[k] = 5'd1 + {3'd0, ld_nstrb} + ld_len;
+      ld_lenv[k] = ld_len;
+      ld_less[k] = 5'd1 + {3'd0, ld_nstrb};
       ld_next[k] = k[4:0] + ld_total[k];
       ld_epos_w = {2'd0, ld_hdr[TBL_H_ADDR_LSB+4+:4]} + {1'b0, ld_ext};
       ld_ok[k] = (ld_ext != 5'd0) && (ld_epos_w <= 6'd16);
@@ -209,13 +213,17 @@ module tbl_axi_in_fetch #(
       end
     end
 
-    // Mark headers whose next header in the row continues the same burst, and give the
-    // next header's position one-hot
+    // Mark headers whose next header in the row continues the same burst, give the next
+    // header's position one-hot and tell whether it lies in the row. The position is found
+    // by comparing the length field with the distance, which keeps the length sum off it.
     for (k = 0; k < 8; k = k + 1) begin
-      ld_at   = ld_next[k][2:0];
-      ld_cont = (ld_next[k] < 5'd8) && ld_join[{k[2:0], ld_at}];
-      for (j = 0; j < 8; j = j + 1) ld_nx[j] = (ld_next[k] == j[4:0]);
+      ld_cont = 1'b0;
+      for (j = 0; j < 8; j = j + 1) begin
+        ld_nx[j] = (j > k) && (ld_lenv[k] == j[4:0] - k[4:0] - ld_less[k]);
+        ld_cont  = ld_cont || (ld_nx[j] && ld_join[8*k+j]);
+      end
       ld_dec[DEC_W*k+:DEC_W] = {
+        (ld_next[k] < {1'b0, ld_end}),
         ld_nx,
         ld_cont,
         ld_ok[k],
@@ -324,8 +332,9 @@ module tbl_axi_in_fetch #(
   wire [1:0] cd_rd = rq_rd_q[pr_vc];
   wire [3:0] cd_near = hd_valid_q ? {pr_vc, cd_rd + 2'd1} : {pr_vc, cd_rd};
   wire [3:0] cd_other = {pr_other_vc, rq_rd_q[pr_other_vc]};
-  // Load the head row without the flush, which only clears its valid bit
-  wire cd_move = (pr_vc_next != pr_vc);
+  // Load the head row without the flush, which only clears its valid bit. The parser moves
+  // only to a VC other than its own.
+  wire cd_move = pr_move;
   wire cd_pop = pr_pop;
 
   // Take a row that lands in this cycle straight from the buffer's response

@@ -1,7 +1,7 @@
 // Inbound bridge request parser
 
 module tbl_axi_in_req #(
-    parameter integer DEC_W = 28
+    parameter integer DEC_W = 29
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +15,7 @@ module tbl_axi_in_req #(
     input wire [3:0] vc_last,
     output wire [1:0] pr_vc,
     output wire [1:0] pr_vc_next,
+    output wire pr_move,
     output wire [1:0] pr_other_vc,
     output wire pr_pop,
     output wire pr_adv,
@@ -222,139 +223,86 @@ module tbl_axi_in_req #(
   wire pa_bq_rd = (bq_free > {2'd0, bq_pend});
   wire pa_bq_wr = pa_bq_rd && (bq_free_data > {1'b0, bq_pend && !bq_pend_read});
 
-  // Decide the takes for every slot the first header may sit in, from flops, while the
-  // position of the first header is added. The position then selects one of eight.
+  // Decide the takes for every slot the first header may sit in, and select those of the
+  // first header's slot
   wire [15:0] tk_slot;
-  wire [7:0] tk_m1;
-  wire [7:0] tk_open1;
-  wire [7:0] tk_close1;
-  wire [7:0] tk_take1;
-  wire [7:0] tk_m2_old;
-  wire [7:0] tk_m2_new;
-  wire [7:0] tk_m2_other;
-  wire [7:0] tk_open2;
-  wire [7:0] tk_close2;
-  wire [7:0] tk_take2;
-  wire [7:0] tk_pop;
-  wire [7:0] tk_done;
-  wire [47:0] tk_e;
-  wire [23:0] tk_last;
-  wire [39:0] tk_rem;
-  wire [15:0] tk_strb_left;
-  wire [7:0] tk_strb_idx;
-  wire [39:0] tk_dpos;
+  wire pa_m1;
+  wire pa_open1;
+  wire pa_take1;
+  wire pa_m2_old;
+  wire pa_m2_new;
+  wire pa_m2_other;
+  wire pa_open2;
+  wire pa_take2;
+  wire pa_shut;
+  wire pa_hit_pop;
+  wire pa_hit_done;
+  wire [5:0] pa_hit_e;
+  wire [2:0] pa_hit_last;
+  wire [4:0] pa_hit_rem;
+  wire [1:0] pa_hit_strb_left;
+  wire pa_hit_strb_idx;
+  wire [4:0] pa_hit_dpos;
+  wire [7:0] pa_hit_below;
 
-  tbl_axi_in_take #(
+  tbl_axi_in_decide #(
       .DEC_W(DEC_W)
-  ) u_take (
-      .hd_row      (pr_row),
-      .hd_dec      (hd_dec),
-      .hd_end      (pr_end),
-      .bs_open     (bs_open),
-      .bs_mine     (pr_mine_q),
-      .bs_read     (bs_read),
-      .bs_partial  (bs_partial),
-      .bs_port     (bs_port),
-      .bs_die      (bs_die),
-      .bs_blk      (bs_blk),
-      .bs_end      (bs_end),
-      .bs_nmsg     (bs_nmsg),
-      .bs_victim   (bs_victim),
-      .tc_valid    (tc_valid),
-      .tc_slot     (tc_slot),
-      .room_rd     (rq_idx_ok_rd),
-      .room_wr     (rq_class_ok[pr_vc_q] && rq_idx_ok_wr),
-      .room_bq_rd  (pa_bq_rd),
-      .room_bq_wr  (pa_bq_wr),
-      .strb_due    (pa_cs_any),
-      .tk_slot     (tk_slot),
-      .tk_m1       (tk_m1),
-      .tk_open1    (tk_open1),
-      .tk_close1   (tk_close1),
-      .tk_take1    (tk_take1),
-      .tk_m2_old   (tk_m2_old),
-      .tk_m2_new   (tk_m2_new),
-      .tk_m2_other (tk_m2_other),
-      .tk_open2    (tk_open2),
-      .tk_close2   (tk_close2),
-      .tk_take2    (tk_take2),
-      .tk_pop      (tk_pop),
-      .tk_done     (tk_done),
-      .tk_e        (tk_e),
-      .tk_last     (tk_last),
-      .tk_rem      (tk_rem),
-      .tk_strb_left(tk_strb_left),
-      .tk_strb_idx (tk_strb_idx),
-      .tk_dpos     (tk_dpos)
+  ) u_decide (
+      .hd_row(pr_row),
+      .hd_dec(hd_dec),
+      .hd_end(pr_end),
+      .bs_open(bs_open),
+      .bs_mine(pr_mine_q),
+      .bs_read(bs_read),
+      .bs_partial(bs_partial),
+      .bs_port(bs_port),
+      .bs_die(bs_die),
+      .bs_blk(bs_blk),
+      .bs_end(bs_end),
+      .bs_nmsg(bs_nmsg),
+      .bs_victim(bs_victim),
+      .tc_valid(tc_valid),
+      .tc_slot(tc_slot),
+      .room_rd(rq_idx_ok_rd),
+      .room_wr(rq_class_ok[pr_vc_q] && rq_idx_ok_wr),
+      .room_bq_rd(pa_bq_rd),
+      .room_bq_wr(pa_bq_wr),
+      .strb_due(pa_cs_any),
+      .pa_h1(pa_h1),
+      .pa_i1(pa_i1),
+      .pa_slots(tk_slot),
+      .pa_m1(pa_m1),
+      .pa_open1(pa_open1),
+      .pa_take1(pa_take1),
+      .pa_m2_old(pa_m2_old),
+      .pa_m2_new(pa_m2_new),
+      .pa_m2_other(pa_m2_other),
+      .pa_open2(pa_open2),
+      .pa_take2(pa_take2),
+      .pa_shut(pa_shut),
+      .pa_hit_pop(pa_hit_pop),
+      .pa_hit_done(pa_hit_done),
+      .pa_hit_e(pa_hit_e),
+      .pa_hit_last(pa_hit_last),
+      .pa_hit_rem(pa_hit_rem),
+      .pa_hit_strb_left(pa_hit_strb_left),
+      .pa_hit_strb_idx(pa_hit_strb_idx),
+      .pa_hit_dpos(pa_hit_dpos),
+      .pa_hit_below(pa_hit_below)
   );
-
-  // Select the decisions of the first header's slot with a one-hot position, so the late
-  // decisions pass through an AND-OR rather than a multiplexer tree
-  reg [7:0] pa_hot1;
-  reg pa_m1;
-  reg pa_open1;
-  reg pa_take1;
-  reg pa_m2_old;
-  reg pa_m2_new;
-  reg pa_m2_other;
-  reg pa_open2;
-  reg pa_take2;
-  reg pa_shut;
-  reg pa_hit_pop;
-  reg pa_hit_done;
-  reg [5:0] pa_hit_e;
-  reg [2:0] pa_hit_last;
-  reg [4:0] pa_hit_rem;
-  reg [1:0] pa_hit_strb_left;
-  reg pa_hit_strb_idx;
-  reg [4:0] pa_hit_dpos;
-  integer h;
-  always @* begin
-    pa_m1 = 1'b0;
-    pa_open1 = 1'b0;
-    pa_take1 = 1'b0;
-    pa_m2_old = 1'b0;
-    pa_m2_new = 1'b0;
-    pa_m2_other = 1'b0;
-    pa_open2 = 1'b0;
-    pa_take2 = 1'b0;
-    pa_shut = 1'b0;
-    pa_hit_pop = 1'b0;
-    pa_hit_done = 1'b0;
-    pa_hit_e = 6'd0;
-    pa_hit_last = 3'd0;
-    pa_hit_rem = 5'd0;
-    pa_hit_strb_left = 2'd0;
-    pa_hit_strb_idx = 1'b0;
-    pa_hit_dpos = 5'd0;
-    for (h = 0; h < 8; h = h + 1) begin
-      pa_hot1[h] = pa_h1 && (pa_i1 == h[2:0]);
-      pa_m1 = pa_m1 || (pa_hot1[h] && tk_m1[h]);
-      pa_open1 = pa_open1 || (pa_hot1[h] && tk_open1[h]);
-      pa_take1 = pa_take1 || (pa_hot1[h] && tk_take1[h]);
-      pa_m2_old = pa_m2_old || (pa_hot1[h] && tk_m2_old[h]);
-      pa_m2_new = pa_m2_new || (pa_hot1[h] && tk_m2_new[h]);
-      pa_m2_other = pa_m2_other || (pa_hot1[h] && tk_m2_other[h]);
-      pa_open2 = pa_open2 || (pa_hot1[h] && tk_open2[h]);
-      pa_take2 = pa_take2 || (pa_hot1[h] && tk_take2[h]);
-      pa_shut = pa_shut || (pa_hot1[h] && (tk_close1[h] || tk_close2[h]));
-      pa_hit_pop = pa_hit_pop || (pa_hot1[h] && tk_pop[h]);
-      pa_hit_done = pa_hit_done || (pa_hot1[h] && tk_done[h]);
-      pa_hit_e = pa_hit_e | ({6{pa_hot1[h]}} & tk_e[6*h+:6]);
-      pa_hit_last = pa_hit_last | ({3{pa_hot1[h]}} & tk_last[3*h+:3]);
-      pa_hit_rem = pa_hit_rem | ({5{pa_hot1[h]}} & tk_rem[5*h+:5]);
-      pa_hit_strb_left = pa_hit_strb_left | ({2{pa_hot1[h]}} & tk_strb_left[2*h+:2]);
-      pa_hit_strb_idx = pa_hit_strb_idx || (pa_hot1[h] && tk_strb_idx[h]);
-      pa_hit_dpos = pa_hit_dpos | ({5{pa_hot1[h]}} & tk_dpos[5*h+:5]);
-    end
-  end
 
   wire [1:0] pa_s1 = tk_slot[2*pa_i1+:2];
   wire [1:0] pa_s2 = tk_slot[2*pa_i2+:2];
 
   // Take the whole window when no header starts in it
   wire [5:0] pa_e = pa_h1 ? pa_hit_e : {2'd0, pr_end};
-  wire [3:0] pa_used = pr_run ? pa_e[3:0] - {1'b0, pr_fst} : 4'd0;
+  reg [7:0] pa_end_below;
+  integer e;
+  always @* begin
+    for (e = 0; e < 8; e = e + 1) pa_end_below[e] = (e[3:0] < pr_end);
+  end
+  wire [7:0] pa_below = pa_h1 ? pa_hit_below : pa_end_below;
+  wire pa_used = pr_run && (pa_e != {3'd0, pr_fst});
   wire pa_pop = pr_run && (!pa_h1 || pa_hit_pop);
   wire pa_done = !pr_run ? (pr_rem_q == 5'd0) :
       !pa_h1 ? (pr_rem_q == {1'b0, pa_avail}) : pa_hit_done;
@@ -482,7 +430,7 @@ module tbl_axi_in_req #(
       .pr_spos    (pr_spos_q),
       .pr_len     (pr_len_q),
       .pr_strb_idx(pr_strb_idx_q),
-      .pa_e       (pa_e),
+      .pa_below   (pa_below),
       .pa_cs      (pa_cs),
       .pa_cs_any  (pa_cs_any),
       .pa_h1      (pa_h1),
@@ -526,11 +474,11 @@ module tbl_axi_in_req #(
   // parses, so the next VC parses without a gap. The open burst keeps its class and is closed
   // by the next header that cannot join it.
   wire pr_early = pr_run && pa_done && pr_other && ((pr_pop && vc_last[pr_vc_q]) || pr_turn_over);
-  wire pr_move = !lc_flush && (pr_switch || pr_early);
+  assign pr_move = !lc_flush && (pr_switch || pr_early);
   assign pr_vc_next = pr_move ? pr_other_pick : pr_vc_q;
   assign pr_other_vc = pr_other_pick;
   assign pr_pop = pa_pop;
-  assign pr_adv = pr_run && !pr_pop && (pa_used != 4'd0);
+  assign pr_adv = !pr_pop && pa_used;
   assign pr_fst_new = pa_e[2:0];
 
   // Match the burst classes with the next VC. A burst opened now takes the current VC.
@@ -579,7 +527,7 @@ module tbl_axi_in_req #(
       pr_mine_q <= pr_mine_next;
 
       // Yield a stalled VC at once
-      pr_stall_q <= pr_run && (pa_used == 4'd0);
+      pr_stall_q <= pr_run && !pa_used;
 
       // Count turn cycles
       if (pr_move) begin

@@ -9,7 +9,7 @@ module tbl_axi_in_steer (
     input wire [3:0] pr_spos,
     input wire [4:0] pr_len,
     input wire pr_strb_idx,
-    input wire [5:0] pa_e,
+    input wire [7:0] pa_below,
     input wire [1:0] pa_cs,
     input wire pa_cs_any,
     input wire pa_h1,
@@ -66,7 +66,7 @@ module tbl_axi_in_steer (
 
       // Work out the position from the header positions alone, and gate only the data bits
       // with the slots taken. The image reads a position only under its data bit.
-      range = pr_run && (kk >= {3'd0, pr_fst}) && (kk < pa_e);
+      range = pr_run && (kk >= {3'd0, pr_fst}) && pa_below[k];
       if (!pa_h1 || (kk < pa_p1)) begin
         // Place the message in progress
         off = kk - {3'd0, pr_fst};
@@ -137,8 +137,8 @@ module tbl_axi_in_steer (
   // Place up to two strobe slots
   wire [5:0] ln_idx0 = ls;
   wire [5:0] ln_idx1 = ls + 6'd1;
-  assign st_ln_valid[0] = (ln_n != 2'd0) && (ln_idx0 < pa_e);
-  assign st_ln_valid[1] = (ln_n > 2'd1) && (ln_idx1 < pa_e);
+  assign st_ln_valid[0] = (ln_n != 2'd0) && (ln_idx0 < 6'd8) && pa_below[ln_idx0[2:0]];
+  assign st_ln_valid[1] = (ln_n > 2'd1) && (ln_idx1 < 6'd8) && pa_below[ln_idx1[2:0]];
   assign st_ln_idx = {ln_idx1[2:0], ln_idx0[2:0]};
   assign st_ln_base[4:0] = {1'b0, ln_spos} + ((ln_first != 2'd0) ? 5'd8 : 5'd0);
   assign st_ln_base[9:5] = {1'b0, ln_spos} + (((ln_first + 2'd1) != 2'd0) ? 5'd8 : 5'd0);

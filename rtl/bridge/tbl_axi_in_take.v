@@ -1,7 +1,7 @@
 // Inbound bridge header takes
 
 module tbl_axi_in_take #(
-    parameter integer DEC_W = 28
+    parameter integer DEC_W = 29
 ) (
     input wire [1023:0] hd_row,
     input wire [8*DEC_W-1:0] hd_dec,
@@ -37,6 +37,7 @@ module tbl_axi_in_take #(
     output reg [7:0] tk_pop,
     output reg [7:0] tk_done,
     output reg [47:0] tk_e,
+    output reg [63:0] tk_below,
     output reg [23:0] tk_last,
     output reg [39:0] tk_rem,
     output reg [15:0] tk_strb_left,
@@ -73,6 +74,7 @@ module tbl_axi_in_take #(
   reg [7:0] hd_skip;
   reg [7:0] hd_partial;
   reg [7:0] hd_cont;
+  reg [7:0] hd_in_row;
   reg [7:0] hd_join;
   reg [7:0] hd_room;
   reg [7:0] hd_open;
@@ -106,6 +108,7 @@ module tbl_axi_in_take #(
       hd_partial[k] = dec[17];
       hd_cont[k] = dec[19];
       hd_nx[k] = dec[27:20];
+      hd_in_row[k] = dec[28];
       len = hd[TBL_H_LEN_LSB+:5];
       hd_nstrb[k] = hd[TBL_H_PARTIAL] ? ((len > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
       hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
@@ -148,6 +151,7 @@ module tbl_axi_in_take #(
   reg [1:0] nstrb2;
   reg [3:0] spos2;
   reg h2;
+  reg h3;
   reg s2_same;
   reg s2_tc;
   reg s2_room;
@@ -183,7 +187,8 @@ module tbl_axi_in_take #(
       // Select the second header
       nx = hd_nx[c];
       p2 = hd_next[c];
-      h2 = ({1'b0, p2} < {2'd0, hd_end});
+      h2 = hd_in_row[c];
+      h3 = |(nx & hd_in_row);
       p3 = 5'd0;
       total2 = 5'd0;
       nstrb2 = 2'd0;
@@ -221,11 +226,18 @@ module tbl_axi_in_take #(
       // Find the end of the slots taken, whether the row is used up and whether the last
       // message taken ends in it
       e1 = h2 ? p2 : {1'b0, hd_end};
-      e2 = ({1'b0, p3} < {2'd0, hd_end}) ? p3 : {1'b0, hd_end};
+      e2 = h3 ? p3 : {1'b0, hd_end};
       if (!tk_take1[c]) tk_e[6*c+:6] = c[5:0];
       else if (tk_take2[c]) tk_e[6*c+:6] = {1'b0, e2};
       else tk_e[6*c+:6] = {1'b0, e1};
-      tk_pop[c] = tk_take1[c] && (!h2 || (tk_take2[c] && ({1'b0, p3} >= {2'd0, hd_end})));
+
+      // Mark the slots before that end
+      for (j = 0; j < 8; j = j + 1) begin
+        if (!tk_take1[c]) tk_below[8*c+j] = (j < c);
+        else if (tk_take2[c]) tk_below[8*c+j] = (j[4:0] < e2);
+        else tk_below[8*c+j] = (j[4:0] < e1);
+      end
+      tk_pop[c] = tk_take1[c] && (!h2 || (tk_take2[c] && !h3));
       tk_done[c] = !tk_take1[c] || (tk_take2[c] ? (p3 == e2) : (p2 == e1));
 
       // Carry the last message taken, worked out for one and for two headers taken

@@ -5,6 +5,7 @@ dv/models/fakeram7_64x256.v
 rtl/bridge/tbl_axi_in_fetch.v
 rtl/bridge/tbl_axi_in_open.v
 rtl/bridge/tbl_axi_in_req.v
+rtl/bridge/tbl_axi_in_decide.v
 rtl/bridge/tbl_axi_in_steer.v
 rtl/bridge/tbl_axi_in_take.v
 rtl/bridge/tbl_axi_in_img.v
