@@ -519,10 +519,19 @@ straight into the head. A burst that arrives takes its port's RAM in its cycle,
 because the image stage cannot hold it back. When the head is issued, the burst
 behind it moves up, and the RAM refills the free place with a read in the same
 cycle. A list that has room for the read that lands in the next cycle is also
-refilled in any cycle in which its port's RAM is free. The
-parser opens read bursts only while every port has at least eight free
-entries, so each burst it can still close has a place. One peer has at most
-256 reads of a port outstanding, so the queues never fill with one peer.
+refilled in any cycle in which its port's RAM is free.
+
+The read queues give the parser the free entries of each port's RAM. The parser
+opens a read burst of a port only while the port has more free entries than it
+has read bursts open or closing, so each burst it can still close has a place.
+A read header that finds no room is not taken, and the parser leaves its VC
+after that cycle, as it does for a write that finds no transaction index, so
+only the VC of the header's own class waits and the reads of other ports go on.
+A header that joins an open burst needs no room. One peer has at most 256 reads
+of a port outstanding, so with a single peer a port's list can hold nearly all
+of them. Behind a switch several peers can together send more reads of a port
+than its RAM holds, and a full port then holds the VC of every class that sends
+it a read (case Q6).
 
 The pick is made a cycle ahead of the issue. Classes are taken in turn, and
 within a class the ports share by deficit round robin on response data slots.
@@ -627,29 +636,12 @@ one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
 in the receive buffer meanwhile, so the request VCs keep draining with about
 900 reads queued.
 
-Proposed changes
-~~~~~~~~~~~~~~~~
+Proposed change
+~~~~~~~~~~~~~~~
 
-The two changes below are drafts. Neither is built, and neither has had its
-independent review yet, so the rest of this chapter still describes the design
-as built. The ``axi_in`` unit test reaches both cases and lists each as a known
-issue until its change is built.
-
-**Room of the read lists.** Today the parser opens a read burst only while every
-port's RAM has at least eight free entries. One class stalled at HBM can
-therefore fill one port's RAM and stop the reads of every port and class, and
-the VCs of the other classes stop at their next read header, their writes
-included (case Q2 of the design review). In the proposed design, the read queues
-give the parser the free entries of each port's RAM, and a read header of port
-``p`` is taken only while port ``p`` has more free entries than it has read
-bursts open or closing. A header that finds no room is not taken, so the parser
-leaves its VC after the stalled cycle as it does for a write that finds no
-transaction index. Only the VC of the header's own class waits, and reads of
-the other ports go on. One requester has at most 256 reads of a port
-outstanding, so with a single peer the check never fails and the port's list
-can hold every read of the port, as the weighted reads above need. Behind a
-switch several peers can together send more than 256 reads of a port, and a
-full port then holds the VC of every class that sends it a read (case Q6).
+The change below has been reviewed but is not built yet, so the rest of this
+chapter still describes the design as built. The ``axi_in`` unit test reaches
+the case and lists it as a known issue until the change is built.
 
 **Close and open rate.** When four ports of one class alternate message by
 message, their 256-byte blocks fill together, so four bursts close within

@@ -8,7 +8,9 @@ has a test or run that covers it. The second table holds the cases of a later
 review of the plan and the requirements, in which nothing was run. The third
 holds the review of four later changes to the architecture, and the fourth the
 review of the read queues and grouped read responses, both made from the
-documents alone. Each says for each case whether the design has been changed.
+documents alone. The fifth holds the review of the room check of the read
+lists and the close and open rate, made from the documents and the
+requirements. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -352,8 +354,8 @@ row of a group) were corrected.
        so every request VC stops, writes of other classes included.
      - medium
      - Check the free entries of the header's own port against that port's
-       open read bursts (drafted in the design, not built).
-     - not fixed; ``axi_in`` reaches the case and lists it as a known issue
+       open read bursts.
+     - fixed; ``axi_in`` (full read list of a class stalled at HBM)
    * - Q3
      - ``CLASS_LIMIT`` 8 and writes of the class opening one per cycle: each
        freed transaction index is taken by the next write, and a read, which
@@ -384,3 +386,65 @@ row of a group) were corrected.
      - low
      - Key the lists by die as well, or state the limit per peer.
      - not fixed; the endpoint has a single peer
+
+Review of the read-list room and the close and open rate
+--------------------------------------------------------
+
+The reviewed changes are the room check of the read lists per source port
+(case Q2) and the close of full bursts from flops with a deeper write data
+queue, as drafted in the design. The review worked the cases below from the
+documents and showed no fault. The room check is built. The close and open
+rate change is not built yet, so its cases have no test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Single peer, and one port's 256 read tags all held by a class stalled
+       at HBM. The port's list holds them, the reads of other ports and the
+       writes of other classes go on, and only the stalled class's VC waits.
+     - none
+     - None needed.
+     - ``axi_in`` (full read list of a class stalled at HBM, with more reads
+       than one peer's tags)
+   * - R2
+     - A read header that would join an open burst of a port with no spare
+       entry needs no new entry.
+     - none
+     - None needed. The check gates only opens, so a join is never held.
+     - not tested on its own
+   * - R3
+     - A held read header costs the parser one cycle at each visit of its VC,
+       bounded by the 16-cycle turn.
+     - low
+     - None needed.
+     - not measured yet
+   * - R4
+     - Several peers behind a switch can still fill a port (case Q6).
+     - low
+     - Stated in the design.
+     - not tested
+   * - R5
+     - A full burst waits for queue room while a flush arrives. The held
+       close must be dropped with the burst.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - R6
+     - The idle-timer close and the full-block close of one burst fall in the
+       same cycle. Exactly one close must leave.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - R7
+     - Bursts of 16 messages of 16-byte writes, which fill the message list
+       before the block.
+     - none
+     - To be checked when the change is built.
+     - not built

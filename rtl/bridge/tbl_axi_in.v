@@ -171,7 +171,11 @@ module tbl_axi_in (
   wire [7:0] rt_idx0;
   wire [7:0] rt_idx1;
   wire rt_two;
+  // Leave the room of all ports unread, since the parser checks each header's own port
+  /* verilator lint_off UNUSEDSIGNAL */
   wire eq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [35:0] eq_free;
   wire [3:0] rd_class_ok;
   wire rd_ok;
   wire is_want;
@@ -246,7 +250,7 @@ module tbl_axi_in (
       .fr_add1      (fr_add1),
       .rq_class_ok  (rq_class_ok),
       .rq_idx_ok_wr (rq_idx_ok_wr),
-      .rq_idx_ok_rd (eq_room),
+      .rq_free      (eq_free),
       .rq_open_valid(rq_open_valid),
       .rq_open_class(rq_open_class),
       .rq_open_read (rq_open_read),
@@ -256,6 +260,7 @@ module tbl_axi_in (
       .bq_free_data (bq_free_data),
       .bq_pend_read (bq_read),
       .bq_pend      (bq_pend),
+      .bq_pend_port (bq_port),
       .pa_valid     (pa_valid),
       .pa_opened    (pa_opened),
       .pa_open_slot (pa_open_slot),
@@ -358,6 +363,7 @@ module tbl_axi_in (
       .eq_nmsg    (bq_nmsg),
       .eq_msgs    (bq_msgs),
       .eq_room    (eq_room),
+      .eq_free    (eq_free),
       .is_class_ok(rd_class_ok),
       .is_want    (is_want),
       .is_port    (is_port),

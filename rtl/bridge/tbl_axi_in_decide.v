@@ -18,7 +18,7 @@ module tbl_axi_in_decide #(
     input wire [1:0] bs_victim,
     input wire tc_valid,
     input wire [1:0] tc_slot,
-    input wire room_rd,
+    input wire [3:0] room_rd,
     input wire room_wr,
     input wire room_bq_rd,
     input wire room_bq_wr,

@@ -15,6 +15,7 @@ module tbl_axi_in_rdq (
     input wire [4:0] eq_nmsg,
     input wire [303:0] eq_msgs,
     output wire eq_room,
+    output wire [35:0] eq_free,
     input wire [3:0] is_class_ok,
     output wire is_want,
     output wire [1:0] is_port,
@@ -155,6 +156,7 @@ module tbl_axi_in_rdq (
           ls_head_q[{g[1:0], bk_class[2*g+:2]}];
       assign bk_next[8*g+:8] = nx_q[ls_head_q[{g[1:0], bk_class[2*g+:2]}]];
       assign bk_room[g] = (fr_cnt_q >= ROOM[8:0]);
+      assign eq_free[9*g+:9] = fr_cnt_q;
 
       tbl_ram_sp #(
           .DEPTH(DEPTH),

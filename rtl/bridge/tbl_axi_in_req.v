@@ -24,7 +24,7 @@ module tbl_axi_in_req #(
     output wire [5:0] fr_add1,
     input wire [3:0] rq_class_ok,
     input wire rq_idx_ok_wr,
-    input wire rq_idx_ok_rd,
+    input wire [35:0] rq_free,
     output wire rq_open_valid,
     output wire [1:0] rq_open_class,
     output wire rq_open_read,
@@ -34,6 +34,7 @@ module tbl_axi_in_req #(
     input wire [1:0] bq_free_data,
     input wire bq_pend_read,
     input wire bq_pend,
+    input wire [1:0] bq_pend_port,
     output wire pa_valid,
     output wire pa_opened,
     output wire [1:0] pa_open_slot,
@@ -219,6 +220,23 @@ module tbl_axi_in_req #(
       ((pr_strb_left_q == 2'd2) && (pa_avail == 4'd1)) ? 2'd1 : pr_strb_left_q;
   wire pa_cs_any = pr_has_row && (pa_cs != 2'd0);
 
+  // Give each port a read open while its read queue has an entry for every read burst of the
+  // port that is open or closing, and one more. Only the VC of a header that finds no room
+  // waits, and a join needs no room.
+  reg [3:0] pa_rd_room;
+  reg [2:0] pa_rd_need;
+  integer q;
+  integer u;
+  always @* begin
+    for (q = 0; q < 4; q = q + 1) begin
+      pa_rd_need = {2'd0, bq_pend && bq_pend_read && (bq_pend_port == q[1:0])};
+      for (u = 0; u < NSLOT; u = u + 1) begin
+        pa_rd_need = pa_rd_need + {2'd0, bs_open[u] && bs_read[u] && (bs_port[2*u+:2] == q[1:0])};
+      end
+      pa_rd_room[q] = (rq_free[9*q+:9] > {6'd0, pa_rd_need});
+    end
+  end
+
   // Check queue room behind a pending close
   wire pa_bq_rd = (bq_free > {2'd0, bq_pend});
   wire pa_bq_wr = pa_bq_rd && (bq_free_data > {1'b0, bq_pend && !bq_pend_read});
@@ -263,7 +281,7 @@ module tbl_axi_in_req #(
       .bs_victim(bs_victim),
       .tc_valid(tc_valid),
       .tc_slot(tc_slot),
-      .room_rd(rq_idx_ok_rd),
+      .room_rd(pa_rd_room),
       .room_wr(rq_class_ok[pr_vc_q] && rq_idx_ok_wr),
       .room_bq_rd(pa_bq_rd),
       .room_bq_wr(pa_bq_wr),

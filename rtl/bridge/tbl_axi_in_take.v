@@ -18,7 +18,7 @@ module tbl_axi_in_take #(
     input wire [1:0] bs_victim,
     input wire tc_valid,
     input wire [1:0] tc_slot,
-    input wire room_rd,
+    input wire [3:0] room_rd,
     input wire room_wr,
     input wire room_bq_rd,
     input wire room_bq_wr,
@@ -112,7 +112,7 @@ module tbl_axi_in_take #(
       len = hd[TBL_H_LEN_LSB+:5];
       hd_nstrb[k] = hd[TBL_H_PARTIAL] ? ((len > 5'd8) ? 2'd2 : 2'd1) : 2'd0;
       hd_spos[k] = hd[TBL_H_ADDR_LSB+4+:4];
-      hd_room[k] = dec[15] ? room_rd : room_wr;
+      hd_room[k] = dec[15] ? room_rd[hd[TBL_H_PORT_LSB+:2]] : room_wr;
 
       // Compare with every open burst at once, and take the burst's fields by the one-hot hit
       for (b = 0; b < NSLOT; b = b + 1) begin

@@ -1070,11 +1070,11 @@ module tb_axi_in;
     $display("tb_axi_in:   other classes answered %0d %0d %0d in %0d cycles, %0d left",
              n_resp_class[0], n_resp_class[2], n_resp_class[3], t, left);
     check(n_resp_class[FRL_CLASS] == 0, "the stalled class answered");
-    if (left > 0) begin
-      known_issues++;
-      $display("tb_axi_in:   KNOWN ISSUE: a full read list of class %0d stops the other classes",
-               FRL_CLASS);
-    end
+    check(left == 0, $sformatf(
+          "%0d requests of other classes unanswered behind a full read list of class %0d",
+          left,
+          FRL_CLASS
+          ));
 
     // Release the class and drain
     cfg_class_limit = {4{9'd256}};
