@@ -632,9 +632,9 @@ the one close and one open per cycle cannot keep up with.
 
 In the same test, four ports that keep 256 reads of 256 bytes outstanding in
 one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
-50.00% of the response bytes over 20,000 cycles. At most 31 request slots wait
-in the receive buffer meanwhile, so the request VCs keep draining with about
-900 reads queued.
+50.00% of the response bytes over 20,000 cycles. At most one request slot
+waits in the receive buffer meanwhile, so the request VCs keep draining with
+about 900 reads queued.
 
 Proposed change
 ~~~~~~~~~~~~~~~
