@@ -631,8 +631,8 @@ fill together and each needs a close and an open within a few cycles, which
 the one close and one open per cycle cannot keep up with.
 
 In the same test, four ports that keep 256 reads of 256 bytes outstanding in
-one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
-50.00% of the response bytes over 20,000 cycles. At most one request slot
+one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.01 and
+49.99% of the response bytes over 20,000 cycles. At most one request slot
 waits in the receive buffer meanwhile, so the request VCs keep draining with
 about 900 reads queued.
 
