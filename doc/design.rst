@@ -526,25 +526,30 @@ A row that lands in the cycle it is needed is taken from the buffer's response
 directly, and that choice is also made ahead of the parse result.
 
 ``tbl_axi_in_req`` parses up to two headers per cycle from one VC and merges
-them into the open bursts of ``tbl_axi_in_open`` (see below). Its
-``tbl_axi_in_take`` makes the join, open and close decisions for each of the
-eight slots where the first header may start, from flops, together with the
-state the parser carries into the next cycle, and the position of the first
-header, added from the open message's remaining count, selects one of them.
-The decode gives the position of each header's next header one-hot, so the
-second header of every start slot is selected without a wide multiplexer, and
-the match of each open burst's class with the parser's VC is kept in a flop
-that is set for the next VC as the parser moves. ``tbl_axi_in_steer`` works out
-the burst position of every slot of the row from the header positions alone,
-and the decisions only gate its data bits. The parser stays on a VC for 16
-cycles while other VCs have rows, and leaves it at a message boundary from a
-cycle in which it parses, so a turn costs no cycle. It parses through a flush,
-because every result that leaves it is either gated by the flush or dropped by
-it. ``tbl_axi_in_img`` takes the parser's slot positions one cycle later and
-writes the data and strobe slots into the 2,048-bit image of their burst. A
-closing burst leaves the parser with its message list as it stood before the
-cycle, because only the first header can append to a burst that closes in the
-same cycle, and the image stage adds that message.
+them into the open bursts of ``tbl_axi_in_open`` (see below). In its
+``tbl_axi_in_decide``, two copies of ``tbl_axi_in_take`` make the join, open
+and close decisions for each of the eight slots where the first header may
+start, from flops, together with the state the parser carries into the next
+cycle. The copies differ only in the room for a write open, which comes late
+from ``tbl_axi_in_txn``. The position of the first header, added from the open
+message's remaining count, selects one slot of each copy, and the room then
+chooses between the two. The decode gives the position of each header's next
+header one-hot, and whether it lies in the row, so the second header of every
+start slot is selected without a wide multiplexer or a compare with the row's
+end, and the match of each open burst's class with the parser's VC is kept in a
+flop that is set for the next VC as the parser moves.
+
+``tbl_axi_in_steer`` works out the burst position of every slot of the row from
+the header positions alone, and the decisions only gate its data bits. The
+parser stays on a VC for 16 cycles while other VCs have rows, and leaves it at
+a message boundary from a cycle in which it parses, so a turn costs no cycle.
+It parses through a flush, because every result that leaves it is either gated
+by the flush or dropped by it. ``tbl_axi_in_img`` takes the parser's slot
+positions one cycle later and writes the data and strobe slots into the
+2,048-bit image of their burst. A closing burst leaves the parser with its
+message list as it stood before the cycle, because only the first header can
+append to a burst that closes in the same cycle, and the image stage adds that
+message.
 
 Closed write bursts enter the issue queue of ``tbl_axi_in_issue`` as they
 close. Closed read bursts wait in the read queues of ``tbl_axi_in_rdq`` (see
@@ -604,10 +609,19 @@ straight into the head. A burst that arrives takes its port's RAM in its cycle,
 because the image stage cannot hold it back. When the head is issued, the burst
 behind it moves up, and the RAM refills the free place with a read in the same
 cycle. A list that has room for the read that lands in the next cycle is also
-refilled in any cycle in which its port's RAM is free. The
-parser opens read bursts only while every port has at least eight free
-entries, so each burst it can still close has a place. One peer has at most
-256 reads of a port outstanding, so the queues never fill with one peer.
+refilled in any cycle in which its port's RAM is free.
+
+The read queues give the parser the free entries of each port's RAM. The parser
+opens a read burst of a port only while the port has more free entries than it
+has read bursts open or closing, so each burst it can still close has a place.
+A read header that finds no room is not taken, and the parser leaves its VC
+after that cycle, as it does for a write that finds no transaction index, so
+only the VC of the header's own class waits and the reads of other ports go on.
+A header that joins an open burst needs no room. One peer has at most 256 reads
+of a port outstanding, so with a single peer a port's list can hold nearly all
+of them. Behind a switch several peers can together send more reads of a port
+than its RAM holds, and a full port then holds the VC of every class that sends
+it a read (case Q6).
 
 The pick is made a cycle ahead of the issue. Classes are taken in turn, and
 within a class the ports share by deficit round robin on response data slots.
@@ -788,34 +802,17 @@ fill together and each needs a close and an open within a few cycles, which
 the one close and one open per cycle cannot keep up with.
 
 In the same test, four ports that keep 256 reads of 256 bytes outstanding in
-one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.00 and
-50.00% of the response bytes over 20,000 cycles. At most 31 request slots wait
-in the receive buffer meanwhile, so the request VCs keep draining with about
-900 reads queued.
+one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.01 and
+49.99% of the response bytes over 20,000 cycles. At most one request slot
+waits in the receive buffer meanwhile, so the request VCs keep draining with
+about 900 reads queued.
 
-Proposed changes
-~~~~~~~~~~~~~~~~
+Proposed change
+~~~~~~~~~~~~~~~
 
-The two changes below are drafts. Neither is built, and neither has had its
-independent review yet, so the rest of this chapter still describes the design
-as built. The ``axi_in`` unit test reaches both cases and lists each as a known
-issue until its change is built.
-
-**Room of the read lists.** Today the parser opens a read burst only while every
-port's RAM has at least eight free entries. One class stalled at HBM can
-therefore fill one port's RAM and stop the reads of every port and class, and
-the VCs of the other classes stop at their next read header, their writes
-included (case Q2 of the design review). In the proposed design, the read queues
-give the parser the free entries of each port's RAM, and a read header of port
-``p`` is taken only while port ``p`` has more free entries than it has read
-bursts open or closing. A header that finds no room is not taken, so the parser
-leaves its VC after the stalled cycle as it does for a write that finds no
-transaction index. Only the VC of the header's own class waits, and reads of
-the other ports go on. One requester has at most 256 reads of a port
-outstanding, so with a single peer the check never fails and the port's list
-can hold every read of the port, as the weighted reads above need. Behind a
-switch several peers can together send more than 256 reads of a port, and a
-full port then holds the VC of every class that sends it a read (case Q6).
+The change below has been reviewed but is not built yet, so the rest of this
+chapter still describes the design as built. The ``axi_in`` unit test reaches
+the case and lists it as a known issue until the change is built.
 
 **Close and open rate.** When four ports of one class alternate message by
 message, their 256-byte blocks fill together, so four bursts close within

@@ -61,7 +61,7 @@ module tbl_axi_in (
   wire [3:0] ib_unused_avail = rb_vc_avail[7:4];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam integer DEC_W = 28;
+  localparam integer DEC_W = 29;
 
   wire [1023:0] hd_row;
   wire [8*DEC_W-1:0] hd_dec;
@@ -71,6 +71,7 @@ module tbl_axi_in (
   wire [3:0] vc_last;
   wire [1:0] pr_vc;
   wire [1:0] pr_vc_next;
+  wire pr_move;
   wire [1:0] pr_other_vc;
   wire hd_valid;
   wire pr_pop;
@@ -171,7 +172,11 @@ module tbl_axi_in (
   wire [7:0] rt_idx0;
   wire [7:0] rt_idx1;
   wire rt_two;
+  // Leave the room of all ports unread, since the parser checks each header's own port
+  /* verilator lint_off UNUSEDSIGNAL */
   wire eq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [35:0] eq_free;
   wire [3:0] rd_class_ok;
   wire rd_ok;
   wire is_want;
@@ -206,6 +211,7 @@ module tbl_axi_in (
       .cn_free_cnt  (cn_free_cnt),
       .pr_vc        (pr_vc),
       .pr_vc_next   (pr_vc_next),
+      .pr_move      (pr_move),
       .pr_other_vc  (pr_other_vc),
       .pr_pop       (pr_pop),
       .pr_adv       (pr_adv),
@@ -236,6 +242,7 @@ module tbl_axi_in (
       .vc_last      (vc_last),
       .pr_vc        (pr_vc),
       .pr_vc_next   (pr_vc_next),
+      .pr_move      (pr_move),
       .pr_other_vc  (pr_other_vc),
       .pr_pop       (pr_pop),
       .pr_adv       (pr_adv),
@@ -244,7 +251,7 @@ module tbl_axi_in (
       .fr_add1      (fr_add1),
       .rq_class_ok  (rq_class_ok),
       .rq_idx_ok_wr (rq_idx_ok_wr),
-      .rq_idx_ok_rd (eq_room),
+      .rq_free      (eq_free),
       .rq_open_valid(rq_open_valid),
       .rq_open_class(rq_open_class),
       .rq_open_read (rq_open_read),
@@ -254,6 +261,7 @@ module tbl_axi_in (
       .bq_free_data (bq_free_data),
       .bq_pend_read (bq_read),
       .bq_pend      (bq_pend),
+      .bq_pend_port (bq_port),
       .pa_valid     (pa_valid),
       .pa_opened    (pa_opened),
       .pa_open_slot (pa_open_slot),
@@ -356,6 +364,7 @@ module tbl_axi_in (
       .eq_nmsg    (bq_nmsg),
       .eq_msgs    (bq_msgs),
       .eq_room    (eq_room),
+      .eq_free    (eq_free),
       .is_class_ok(rd_class_ok),
       .is_want    (is_want),
       .is_port    (is_port),
