@@ -44,6 +44,26 @@ requesters count the requests made while their ID still had one outstanding on
 another class, which is the case where the port must keep order without holding
 the request back.
 
+Adding a test
+~~~~~~~~~~~~~
+
+A top-level test is a task in a file that the testbench includes, usually a
+new ``.svh`` file in ``dv/tb/``. You start it with one dispatch line at the end
+of ``tb_endpoint.sv`` or ``tb_switch.sv``, which gives the name that ``+test=``
+selects and the call::
+
+    `TBL_TEST("merge_four_ports", test_merge_four_ports(txns))
+
+and you add its row to ``dv/tests/tests.txt``. The row can set the size of the
+test with ``+txns=`` and its watchdog with ``+watchdog=``. Each dispatch line
+runs its test from an initial block of its own once the testbench has read its
+plusargs, and prints the pass or fail line when the task returns. A name that
+no line takes fails at once.
+
+Keep one test per dispatch line. The Verilator model inlines every task into
+the process that calls it, and a single process that called every test grew a
+function of over 300,000 lines, which took most of the build.
+
 Measured figures
 ----------------
 

@@ -1,5 +1,7 @@
 // Endpoint top-level testbench
 
+`include "dv/tb/tbl_tb_test.svh"
+
 module tb_endpoint;
 
   import tbl_tb_ref::*;
@@ -43,6 +45,9 @@ module tb_endpoint;
   wire irq[NUM_INST];
 
   string test_name = "uc1_random";
+  int latency = 200;
+  bit configured = 1'b0;
+  int tests_started = 0;
   longint watchdog = 0;
   int txns = 0;
   int share_window = 100000;
@@ -758,6 +763,12 @@ module tb_endpoint;
     report_cover(1'b1);
     report_link(0, label, 1'b1);
     report_link(1, label, 1'b1);
+  endtask
+
+  // Replay buffer sizing runs at L = 400 whatever the row gives
+  task automatic test_replay_sizing(int per_port);
+    if (latency != 400) $display("review_replay_sizing runs at latency 400");
+    test_random(400, per_port, "replay sizing L=400");
   endtask
 
   // Stream 64 B full writes from one instance, or read them back on every port
@@ -1962,7 +1973,6 @@ module tb_endpoint;
   `include "dv/tb/tbl_tb_iso_tests.svh"
 
   initial begin
-    int latency;
     int value;
     rst_n[0] = 1'b1;
     rst_n[1] = 1'b1;
@@ -1971,7 +1981,6 @@ module tb_endpoint;
     rst_n[1] = 1'b0;
 
     void'($value$plusargs("test=%s", test_name));
-    latency = 200;
     void'($value$plusargs("latency=%d", latency));
     if (latency < 1 || latency > 500) begin
       $display("%s: FAIL (latency %0d outside 1 to 500)", test_name, latency);
@@ -2026,12 +2035,7 @@ module tb_endpoint;
       "init_ack_first_seen": txns = 150;
       "first_data_flit_lost": txns = 150;
       "reserved_pool_two_ports": txns = 60;
-      default: begin
-        if (!iso_setup()) begin
-          $display("%s: FAIL (unknown test)", test_name);
-          $fatal(1, "unknown test %s", test_name);
-        end
-      end
+      default: void'(iso_setup());
     endcase
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -2039,48 +2043,49 @@ module tb_endpoint;
     $display("%s: seed %0d, latency %0d, %0d transactions per port, watchdog %0d cycles",
              test_name, seed_value(), latency, txns, watchdog);
 
-    case (test_name)
-      "uc1_random": test_window(latency, txns, "uc1_random", 1'b0);
-      "review_replay_sizing": begin
-        if (latency != 400) $display("review_replay_sizing runs at latency 400");
-        test_random(400, txns, "replay sizing L=400");
-      end
-      "uc1_stream64": test_stream(txns, 1'b0);
-      "review_hbm_merge": test_stream(txns, 1'b1);
-      "fixed_burst": test_fixed(txns);
-      "same_id_class_change": test_same_id(txns);
-      "reset_first_cycle": test_reset_first_cycle(txns);
-      "uc2_lossy": test_lossy("random", txns);
-      "lossy_sync_corrupt": test_lossy("sync_corrupt", txns);
-      "lossy_wrap": test_lossy("wrap", txns);
-      "lossy_replay_credit": test_lossy("replay_credit", txns);
-      "reset_one_side": test_reset("one_side", txns);
-      "reset_both": test_reset("both", txns);
-      "reset_midflit": test_reset("midflit", txns);
-      "uc1_class_change": test_class_change(latency, txns);
-      "uc5_credit": test_window(latency, txns, "uc5_credit", 1'b1);
-      "lossy_timeout": test_timeout(txns);
-      "uc3_rready": test_iso_rready(20000);
-      "uc3_hbm_stall": test_iso_hbm_stall(20000);
-      "uc4_weights_writes": test_iso_weights(1'b1, share_window, 32'h0402_0101);
-      "uc4_weights_reads": test_iso_weights(1'b0, share_window, 32'h0402_0101);
-      "uc4_weights_reads_mixed": test_iso_weights(1'b0, share_window, 32'h0101_0204);
-      "pool_empty_at_cap": test_iso_pool_empty(10000);
-      "pool_contention": test_iso_pool_contention(txns, 8000);
-      "sync_above_half_range": test_sync_above_half(txns);
-      "sync_while_deltas_pending": test_sync_credit(32'h00FF_00FF, 16, txns);
-      "sync_behind_credit_flit": test_sync_credit(32'h0001_0001, 4, txns);
-      "credit_flit_single_index": test_sync_credit(32'h0001_0001, 512, txns, 600, 1'b1);
-      "sync_frees_in_draw_cycle": test_sync_credit(32'h0020_0010, 4, txns);
-      "sync_reject_forged": test_sync_reject(txns);
-      "reset_peer_init_in_flight": test_reset_init_in_flight(txns);
-      "reset_release_together": test_reset_together(txns);
-      "init_ack_first_seen": test_init_ack_first(txns);
-      "first_data_flit_lost": test_first_data_lost(txns);
-      "reserved_pool_two_ports": test_reserved_two_ports(txns);
-      default: iso_run();
-    endcase
-    finish("");
+    configured = 1'b1;
   end
+
+  // Tests
+  `TBL_TEST("uc1_random", test_window(latency, txns, "uc1_random", 1'b0))
+  `TBL_TEST("review_replay_sizing", test_replay_sizing(txns))
+  `TBL_TEST("uc1_stream64", test_stream(txns, 1'b0))
+  `TBL_TEST("review_hbm_merge", test_stream(txns, 1'b1))
+  `TBL_TEST("fixed_burst", test_fixed(txns))
+  `TBL_TEST("same_id_class_change", test_same_id(txns))
+  `TBL_TEST("reset_first_cycle", test_reset_first_cycle(txns))
+  `TBL_TEST("uc2_lossy", test_lossy("random", txns))
+  `TBL_TEST("lossy_sync_corrupt", test_lossy("sync_corrupt", txns))
+  `TBL_TEST("lossy_wrap", test_lossy("wrap", txns))
+  `TBL_TEST("lossy_replay_credit", test_lossy("replay_credit", txns))
+  `TBL_TEST("reset_one_side", test_reset("one_side", txns))
+  `TBL_TEST("reset_both", test_reset("both", txns))
+  `TBL_TEST("reset_midflit", test_reset("midflit", txns))
+  `TBL_TEST("uc1_class_change", test_class_change(latency, txns))
+  `TBL_TEST("uc5_credit", test_window(latency, txns, "uc5_credit", 1'b1))
+  `TBL_TEST("lossy_timeout", test_timeout(txns))
+  `TBL_TEST("uc3_rready", test_iso_rready(20000))
+  `TBL_TEST("uc3_hbm_stall", test_iso_hbm_stall(20000))
+  `TBL_TEST("uc4_weights_writes", test_iso_weights(1'b1, share_window, 32'h0402_0101))
+  `TBL_TEST("uc4_weights_reads", test_iso_weights(1'b0, share_window, 32'h0402_0101))
+  `TBL_TEST("uc4_weights_reads_mixed", test_iso_weights(1'b0, share_window, 32'h0101_0204))
+  `TBL_TEST("pool_empty_at_cap", test_iso_pool_empty(10000))
+  `TBL_TEST("pool_contention", test_iso_pool_contention(txns, 8000))
+  `TBL_TEST("sync_above_half_range", test_sync_above_half(txns))
+  `TBL_TEST("sync_while_deltas_pending", test_sync_credit(32'h00FF_00FF, 16, txns))
+  `TBL_TEST("sync_behind_credit_flit", test_sync_credit(32'h0001_0001, 4, txns))
+  `TBL_TEST("credit_flit_single_index", test_sync_credit(32'h0001_0001, 512, txns, 600, 1'b1))
+  `TBL_TEST("sync_frees_in_draw_cycle", test_sync_credit(32'h0020_0010, 4, txns))
+  `TBL_TEST("sync_reject_forged", test_sync_reject(txns))
+  `TBL_TEST("reset_peer_init_in_flight", test_reset_init_in_flight(txns))
+  `TBL_TEST("reset_release_together", test_reset_together(txns))
+  `TBL_TEST("init_ack_first_seen", test_init_ack_first(txns))
+  `TBL_TEST("first_data_flit_lost", test_first_data_lost(txns))
+  `TBL_TEST("reserved_pool_two_ports", test_reserved_two_ports(txns))
+  `TBL_TEST("class_stall_staging", test_iso_class_stall(10000))
+  `TBL_TEST("merge_lone_write", test_merge_lone_write())
+  `TBL_TEST("merge_four_ports", test_merge_four_ports(txns))
+  `TBL_TEST("merge_peer_reset", test_merge_peer_reset(txns))
+  `TBL_TEST_UNKNOWN
 
 endmodule

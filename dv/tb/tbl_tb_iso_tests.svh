@@ -867,12 +867,3 @@
     return 1'b1;
   endfunction
 
-  task automatic iso_run();
-    case (test_name)
-      "class_stall_staging": test_iso_class_stall(10000);
-      "merge_lone_write": test_merge_lone_write();
-      "merge_four_ports": test_merge_four_ports(txns);
-      "merge_peer_reset": test_merge_peer_reset(txns);
-      default: ;
-    endcase
-  endtask
