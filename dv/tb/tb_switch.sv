@@ -1,5 +1,7 @@
 // Switch-port top-level testbench
 
+`include "dv/tb/tbl_tb_test.svh"
+
 module tb_switch;
 
   import tbl_tb_ref::*;
@@ -57,6 +59,7 @@ module tb_switch;
 
   string test_name = "sw_uc1";
   bit configured = 1'b0;
+  int tests_started = 0;
   longint watchdog = 0;
   int msgs = 0;
   int latency = 200;
@@ -1385,10 +1388,7 @@ module tb_switch;
       "sw_reset_midtraffic": msgs = 300;
       "sw_reset_first_cycle": msgs = 200;
       "sw_reset_open_msg": msgs = 200;
-      default: begin
-        $display("%s: FAIL (unknown test)", test_name);
-        $fatal(1, "unknown test %s", test_name);
-      end
+      default: ;
     endcase
     void'($value$plusargs("msgs=%d", msgs));
     void'($value$plusargs("window=%d", window));
@@ -1401,77 +1401,16 @@ module tb_switch;
     configured = 1'b1;
   end
 
-  // Run each test from a process of its own
-  initial begin
-    wait (configured);
-    if (test_name == "sw_uc1") begin
-      test_uc1();
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_uc2") begin
-      test_uc2();
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_uc3") begin
-      test_uc3(2, 512, window);
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_uc4") begin
-      test_uc4(window);
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_uc5") begin
-      test_uc5(window);
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_reset_alone") begin
-      test_reset_alone();
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_reset_midtraffic") begin
-      test_reset_midtraffic();
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_reset_first_cycle") begin
-      test_reset_first_cycle();
-      finish("");
-    end
-  end
-
-  initial begin
-    wait (configured);
-    if (test_name == "sw_reset_open_msg") begin
-      test_reset_open_msg();
-      finish("");
-    end
-  end
+  // Tests
+  `TBL_TEST("sw_uc1", test_uc1())
+  `TBL_TEST("sw_uc2", test_uc2())
+  `TBL_TEST("sw_uc3", test_uc3(2, 512, window))
+  `TBL_TEST("sw_uc4", test_uc4(window))
+  `TBL_TEST("sw_uc5", test_uc5(window))
+  `TBL_TEST("sw_reset_alone", test_reset_alone())
+  `TBL_TEST("sw_reset_midtraffic", test_reset_midtraffic())
+  `TBL_TEST("sw_reset_first_cycle", test_reset_first_cycle())
+  `TBL_TEST("sw_reset_open_msg", test_reset_open_msg())
+  `TBL_TEST_UNKNOWN
 
 endmodule
