@@ -37,18 +37,14 @@ elab:
 	done
 
 # Unit and top-level tests on fixed seeds
+# The Verilator tests run on builds with line and branch coverage and leave their
+# data in the build folder, for make coverage to report.
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/tests
 
-# Line and branch coverage of the Verilator tests, and the test plan's cover points
-# The report runs even when a test fails, so that its figures are seen.
+# Line and branch coverage of the last make test, and the test plan's cover points
 coverage:
-	@status=0; \
-	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/coverage_tests --sim verilator \
-	  --coverage || status=1; \
-	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/coverage_tests \
-	  --out $(BUILD_DIR)/coverage || status=1; \
-	exit $$status
+	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/tests --out $(BUILD_DIR)/coverage
 
 # Protocol models, run outside CI
 model:

@@ -64,6 +64,17 @@ Keep one test per dispatch line. The Verilator model inlines every task into
 the process that calls it, and a single process that called every test grew a
 function of over 300,000 lines, which took most of the build.
 
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+``dv/run_tests.py`` builds each Verilator testbench once per run, with line and
+branch coverage, and runs every test of that testbench on the same model. The
+generated model is split into files of about 20,000 statements, which are
+compiled in parallel with ``--build-jobs`` jobs. Files that hold only the
+processes of the test programs are compiled at ``-O0``. Optimized, they would
+take most of the compile, and they take little of the run time. The design and
+the models are compiled at the default of the Verilator makefile (``-Os``).
+
 Measured figures
 ----------------
 
@@ -400,27 +411,30 @@ replay restarted                       ``tbl_replay_chk``      a NAK or a timeou
 Code coverage
 -------------
 
-``make coverage`` builds every Verilator testbench again with line coverage,
-runs the Verilator tests of ``dv/tests/tests.txt`` in ``build/coverage_tests/``, then
-merges the data of that run with ``verilator_coverage`` and prints the line and
-branch figures of each unit and of the whole design against the target of 90%,
-the largest blocks that no test reached, and the count of every cover point of
-the test plan, taken from the logs of the same run. The annotated sources of
-each unit are written to ``build/coverage/<unit>/``, where a line whose points
-were all missed is marked with ``%`` and a line with some missed points with
-``~``. To report on part of a run, call
-``dv/coverage/report.py`` with ``--only`` and a regular expression on the test
-names.
+Every Verilator testbench is built with line and branch coverage, and each
+Verilator test of ``make test`` writes its data next to its log in
+``build/tests/``. ``make coverage`` runs no test. It merges the data of the last
+``make test`` with ``verilator_coverage`` and prints the line and branch figures
+of each unit and of the whole design against the target of 90%, the largest
+blocks that no test reached, and the count of every cover point of the test
+plan, taken from the logs of the same run. You therefore run
+``make test coverage``, and CI runs the two steps in that order, so the suite
+runs once. The annotated sources of each unit are written to
+``build/coverage/<unit>/``, where a line whose points were all missed is marked
+with ``%`` and a line with some missed points with ``~``. To report on part of
+a run, call ``dv/coverage/report.py`` with ``--only`` and a regular expression
+on the test names.
 
 ``make coverage`` fails when a Verilator test failed or left no log or no
-coverage data, when the lines or the branches of the whole design fall below
-90%, when an exclusion no longer matches its source, and when a cover point was
-never reached or is counted by no testbench. A test listed in
-``dv/tests/known_failures.txt`` is reported and does not fail the target. A test
-that stops on ``$stop`` writes no coverage data, so the lines that only such a
-test reaches are missing from the figures. The runner removes the data of every
-test it is about to run, so a test that fails to build leaves no stale data
-behind. The figures are printed before the verdict.
+coverage data, when a test's data is older than the build it ran on, when the
+lines or the branches of the whole design fall below 90%, when an exclusion no
+longer matches its source, and when a cover point was never reached or is
+counted by no testbench. A test listed in ``dv/tests/known_failures.txt`` is
+reported by name and does not fail the target. A test that stops on ``$stop``
+or ``$fatal`` writes no coverage data, so the lines that only such a test
+reaches are missing from the figures. The runner removes the data of every
+test it is about to run, so a test that fails leaves no stale data behind. The
+figures are printed before the verdict.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -602,13 +616,10 @@ Step                                   Plain     Coverage
 =====================================  ========  ========
 
 The endpoint build and its runs show no cost above the noise. Most of the
-endpoint build goes to the test program, which carries no points.
-The unit testbenches cost about 50% more to compile and 30% more to run. The
-endpoint build and runs are the largest part of the Verilator work in
-``make test``, so ``make test`` could build with coverage always and leave
-``make coverage`` only to merge and report. ``make coverage`` has not been run
-in full since the checkers count their points, and it is not part of CI, so it
-keeps its own builds and ``make test`` stays as it is.
+endpoint build goes to the test programs, which carry no points. The unit
+testbenches cost about 50% more to compile and 30% more to run, which is far
+less than a second set of builds and runs, so ``make test`` builds with
+coverage always and ``make coverage`` only merges and reports.
 
 Protocol models
 ---------------

@@ -18,14 +18,16 @@ TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.txt")
 KNOWN_LIST = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 COVERAGE_CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
 
-# Model files compiled without optimization
-# Verilator inlines every task of the top-level test program into one
-# coroutine of some 170,000 lines, and gcc takes many minutes to optimize it,
-# against about one minute at -O0. A file that holds a function of more
-# lines than this is compiled at -O0; the design's own functions stay far
-# below it. The model files are compiled one by one (no output groups), so that
-# the setting reaches that file alone.
-HUGE_FUNCTION_LINES = 100000
+# Size of the generated files, in statements
+# The model of a testbench is split into many files and functions, so that the
+# compile runs as many small jobs and no function grows past what gcc handles fast.
+SPLIT_STATEMENTS = 20000
+
+# Compiler optimization of the test programs
+# A file that holds only the coroutines of initial blocks and their tasks runs
+# little and is compiled at this level, the design and the models at the
+# default of the Verilator makefile.
+TEST_PROGRAM_OPT = "-O0"
 
 
 def read_table(path):
@@ -104,52 +106,50 @@ def scan(log, patterns):
     return found
 
 
-def huge_functions(folder):
-    """Return the model files that hold a function over HUGE_FUNCTION_LINES lines."""
+def test_program_files(folder):
+    """Return the model files whose functions are all coroutines."""
     found = []
     for name in sorted(os.listdir(folder)):
-        if not name.endswith(".cpp"):
+        if not name.endswith(".cpp") or "__Slow" in name:
             continue
-        start = None
+        kinds = set()
         with open(os.path.join(folder, name), errors="replace") as handle:
-            for number, line in enumerate(handle):
-                if line.startswith("}"):
-                    if start is not None and number - start > HUGE_FUNCTION_LINES:
-                        found.append(name)
-                        break
-                    start = None
-                elif start is None and line.rstrip().endswith(") {") and line[:1].isalpha():
-                    start = number
+            for line in handle:
+                if line[:1].isalpha() and line.rstrip().endswith(") {"):
+                    kinds.add(line.startswith("VlCoroutine "))
+        if kinds == {True}:
+            found.append(name)
     return found
 
 
 def verilate(args, test):
-    """Generate the C++ model of a Verilator testbench."""
+    """Generate the C++ model of a Verilator testbench, with line and branch coverage."""
     out = build_dir(args, test)
     os.makedirs(out, exist_ok=True)
     log = os.path.join(out, "build.log")
     cmd = [args.verilator, "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique",
            "--x-initial", "unique", "-j", str(args.build_jobs), "--output-groups", "0",
+           "--output-split", str(SPLIT_STATEMENTS),
+           "--output-split-cfuncs", str(SPLIT_STATEMENTS),
+           "--coverage-line", "--coverage-user", COVERAGE_CONFIG,
            "--Mdir", out, "-o", "sim", "-f", test["flist"], "--top-module", test["top"]]
-    if args.coverage:
-        cmd += ["--coverage-line", "--coverage-user", COVERAGE_CONFIG]
     code, seconds, cpu = run(cmd, log, 3600)
     return code, seconds, cpu, log
 
 
 def compile_model(args, test):
-    """Compile a generated model, with the huge functions at -O0."""
+    """Compile a generated model, with the test programs at a lower optimization."""
     out = build_dir(args, test)
 
-    # The precompiled header is built at the normal level, which gcc refuses in
-    # an -O0 compile, so those files include the headers directly. The private
-    # keyword keeps the header's own rule out of the override.
+    # The precompiled header is built at the default level, and gcc refuses it in
+    # a compile at another level, so those files include the headers directly. The
+    # private keyword keeps the header's own rule out of the override.
     prefix = "V" + test["top"]
     with open(os.path.join(out, "build.mk"), "w") as handle:
         handle.write("# Written by dv/run_tests.py\ninclude %s.mk\n" % prefix)
-        for name in huge_functions(out):
-            handle.write("%s.o: private OPT_FAST = -O0\n" % name[:-4])
+        for name in test_program_files(out):
+            handle.write("%s.o: private OPT_FAST = %s\n" % (name[:-4], TEST_PROGRAM_OPT))
             handle.write("%s.o: private VK_PCH_I_FAST =\n" % name[:-4])
     env = dict(os.environ)
     if shutil.which("ccache"):
@@ -158,6 +158,10 @@ def compile_model(args, test):
     code, seconds, cpu = run(["make", "-C", out, "-f", "build.mk", "-j", str(args.build_jobs)],
                              log, 3600, env)
     return code, seconds, cpu, log
+
+
+def coverage_file(args, test):
+    return os.path.join(args.build, "cov_%s.dat" % test["name"])
 
 
 def simulate(args, test):
@@ -169,9 +173,7 @@ def simulate(args, test):
         cmd = [os.path.join(out, "sim"), "+verilator+seed+%s" % seed_value,
                "+verilator+rand+reset+2", "+verilator+error+limit+1000"] + [
                    p for p in test["plusargs"] if p.startswith("+")]
-        if args.coverage:
-            cmd.append("+verilator+coverage+file+%s" % os.path.join(
-                args.build, "cov_%s.dat" % test["name"]))
+        cmd.append("+verilator+coverage+file+%s" % coverage_file(args, test))
     else:
         cmd = shlex.split(args.house_run) + [
             "-f", test["flist"], "--top", test["top"], "--seed", seed_value,
@@ -260,7 +262,6 @@ def main():
                         help="processes at once (default: the CPUs this run may use)")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of one model build (default: jobs, at most 4)")
-    parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--house-build", default=os.environ.get("HOUSE_SIM_LINT", ""))
     parser.add_argument("--house-run", default=os.environ.get("HOUSE_SIM_RUN", ""))
@@ -276,12 +277,11 @@ def main():
     known = {row[0]: " ".join(row[1:]) for row in read_table(KNOWN_LIST)}
     os.makedirs(args.build, exist_ok=True)
 
-    # Remove the coverage data of earlier runs, so that a test that fails to build leaves none
-    if args.coverage:
-        for test in tests:
-            data = os.path.join(args.build, "cov_%s.dat" % test["name"])
-            if test["sim"] == "verilator" and os.path.exists(data):
-                os.remove(data)
+    # Remove the coverage data of earlier runs, so that a test that fails leaves none
+    for test in tests:
+        data = coverage_file(args, test)
+        if test["sim"] == "verilator" and os.path.exists(data):
+            os.remove(data)
 
     # Take the estimates from the last run, or from the wall limits
     times_file = os.path.join(args.build, "times.json")

@@ -114,7 +114,7 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage_tests"),
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"),
                         help="folder of the test run, with its data files and logs")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -141,6 +141,9 @@ def main():
             failures.append("no log from %s" % test["name"])
         if os.path.exists(dat):
             data.append(dat)
+            model = os.path.join(run_tests.build_dir(args, test), "sim")
+            if os.path.exists(model) and os.path.getmtime(dat) < os.path.getmtime(model):
+                failures.append("data of %s is older than its build" % test["name"])
         elif test["name"] in known:
             print("coverage: no data from %s, a known failure" % test["name"])
         else:
