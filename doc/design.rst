@@ -119,9 +119,13 @@ and reads them from there until they are taken, because a staged row may be
 written to the same bank meanwhile. No property of the RAM macro beyond read
 data in the cycle after a read is needed.
 
-The open flit holds up to ``TBL_PK_ACC_SLOTS`` (23) slots beside the flit that
-waits for the commit stage. Three rows are taken whenever a flit can leave, and
-the leftover then always fits. The aligner places the slots at the fill point
+The open flit holds up to ``TBL_PK_ACC_SLOTS`` (23) slots beside two closed
+flits that wait for the commit stage. The commit stage reads the first of them
+from its register, and the second (the spare) moves up as the first is taken.
+Three rows are taken whenever a flit can close, and the leftover then always
+fits. The commit stage takes a flit every other cycle, so with a single closed
+flit the take would stall in each cycle between commit slots once the open
+flit is half full, and the fetch would run at half its rate. The aligner places the slots at the fill point
 of the open flit and hands the flit to the commit stage when it is full or when
 nothing has been eligible for ``TBL_CLOSE_WAIT`` cycles. The offsets of the
 second and third row are registered beside the fill point, formed for every
