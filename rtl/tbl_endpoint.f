@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/tbl_crc32_step.v
 rtl/common/tbl_ram_sp.v
+rtl/common/tbl_ram_2p.v
 rtl/link/tbl_link_ctrl.v
 rtl/link/tbl_rx_check.v
 rtl/link/tbl_rx_unpack.v
@@ -22,6 +23,7 @@ rtl/link/tbl_tx_commit.v
 rtl/link/tbl_replay.v
 rtl/link/tbl_link.v
 rtl/bridge/tbl_axi_out_fifo.v
+rtl/bridge/tbl_axi_out_tag_pool.v
 rtl/bridge/tbl_axi_out_order.v
 rtl/bridge/tbl_axi_out_rdreq.v
 rtl/bridge/tbl_axi_out_wrreq.v

@@ -20,6 +20,7 @@ module tbl_axi_out_order #(
     output wire retire_drain,
     output wire rdy_valid,
     output wire [TAG_W-1:0] rdy_tag,
+    output wire [TAG_W-1:0] rdy_tag_next,
     input wire rdy_pop
 );
 
@@ -29,7 +30,6 @@ module tbl_axi_out_order #(
   // Each ID keeps its open pieces as a list in request order, from the piece being answered
   // or waiting to be answered to the newest. Only the head of a list is ever released to the
   // ready queue, so the queue holds at most one piece per ID.
-  reg [TAG_W*NUM_TAG-1:0] ord_next_q;
   reg [TAG_W-1:0] ord_tail_q[0:NUM_ID-1];
   reg [NUM_ID-1:0] ord_open_q;
   reg [NUM_TAG-1:0] ord_wait_q;
@@ -96,10 +96,26 @@ module tbl_axi_out_order #(
   end
 
   // Link pieces
+  // The links are read at the queue head's next value in every cycle, so the link of the
+  // head is on the RAM output while it is the head. A link written in the cycle of the pop is
+  // taken from the write below.
   wire [TAG_W-1:0] ord_link_at = ord_tail_q[alloc_id];
-  always @(posedge clk) begin
-    if (ord_append) ord_next_q[TAG_W*ord_link_at+:TAG_W] <= alloc_tag;
-  end
+  wire [TAG_W-1:0] ord_head_next;
+  wire [TAG_W-1:0] ord_head_link;
+
+  tbl_ram_2p #(
+      .DEPTH(NUM_TAG),
+      .WIDTH(TAG_W),
+      .AW   (TAG_W)
+  ) u_next (
+      .clk    (clk),
+      .wr_en  (ord_append),
+      .wr_addr(ord_link_at),
+      .wr_data(alloc_tag),
+      .rd_en  (1'b1),
+      .rd_addr(ord_head_next),
+      .rd_data(ord_head_link)
+  );
 
   // Keep the next piece of the piece taken last
   wire ord_ready_pop;
@@ -107,7 +123,7 @@ module tbl_axi_out_order #(
     if (ord_ready_pop) begin
       ord_taken_q <= rdy_tag;
       if (ord_append && (ord_link_at == rdy_tag)) ord_taken_next_q <= alloc_tag;
-      else ord_taken_next_q <= ord_next_q[TAG_W*rdy_tag+:TAG_W];
+      else ord_taken_next_q <= ord_head_link;
     end else if (ord_append && (ord_link_at == ord_taken_q)) begin
       ord_taken_next_q <= alloc_tag;
     end
@@ -234,11 +250,14 @@ module tbl_axi_out_order #(
   wire [TAG_W-1:0] ord_head_step = (ord_ready_count_q == 7'd1) ? ord_first_tag :
       ord_ready_q[ord_ready_rd_inc_q];
 
+  assign ord_head_next = ord_ready_pop ? ord_head_step : ord_head_keep;
+
   always @(posedge clk) begin
-    ord_head_q <= ord_ready_pop ? ord_head_step : ord_head_keep;
+    ord_head_q <= ord_head_next;
   end
 
   assign rdy_valid = (ord_ready_count_q != 7'd0);
-  assign rdy_tag   = ord_head_q;
+  assign rdy_tag = ord_head_q;
+  assign rdy_tag_next = ord_head_next;
 
 endmodule

@@ -35,11 +35,7 @@ module tbl_axi_out_rtrk (
   localparam integer NUM_TAG = 256;
   localparam integer OUT_W = 6 + 2 + 1 + 512;
 
-  reg [7:0] tag_addr_q[0:NUM_TAG-1];
-  reg [2:0] tag_size_q[0:NUM_TAG-1];
-  reg [7:0] tag_beats_m1_q[0:NUM_TAG-1];
-  reg [NUM_TAG-1:0] tag_last_q;
-  reg [5:0] tag_id_q[0:NUM_TAG-1];
+  wire [25:0] tag_fields;
   reg [NUM_TAG-1:0] tag_done_q;
   reg [1:0] tag_resp_q[0:NUM_TAG-1];
 
@@ -133,15 +129,31 @@ module tbl_axi_out_rtrk (
     allocated_id_q <= alloc_id;
   end
 
+  // Keep each piece's beat address, size, beat count, ID and last flag, read at the ready
+  // queue head's next value
+  wire [7:0] rdy_tag_next;
+
+  tbl_ram_2p #(
+      .DEPTH(NUM_TAG),
+      .WIDTH(26),
+      .AW   (8)
+  ) u_tag_ram (
+      .clk(clk),
+      .wr_en(allocated_valid_q),
+      .wr_addr(allocated_tag_q),
+      .wr_data({
+        allocated_last_q,
+        allocated_id_q,
+        allocated_beats_m1_q,
+        allocated_size_q,
+        allocated_beat_addr_q
+      }),
+      .rd_en(1'b1),
+      .rd_addr(rdy_tag_next),
+      .rd_data(tag_fields)
+  );
+
   integer i;
-  always @(posedge clk) begin
-    if (allocated_valid_q) begin
-      tag_addr_q[allocated_tag_q] <= allocated_beat_addr_q;
-      tag_size_q[allocated_tag_q] <= allocated_size_q;
-      tag_beats_m1_q[allocated_tag_q] <= allocated_beats_m1_q;
-      tag_id_q[allocated_tag_q] <= allocated_id_q;
-    end
-  end
 
   // Decode the completion lanes; a tag is answered at most once in a cycle
   reg [NUM_TAG-1:0] cpl_hit;
@@ -165,7 +177,6 @@ module tbl_axi_out_rtrk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_done_q <= {NUM_TAG{1'b0}};
-      tag_last_q <= {NUM_TAG{1'b0}};
       for (i = 0; i < NUM_TAG; i = i + 1) tag_resp_q[i] <= TBL_RESP_OKAY;
     end else begin
       for (i = 0; i < NUM_TAG; i = i + 1) begin
@@ -181,7 +192,6 @@ module tbl_axi_out_rtrk (
           tag_done_q[i] <= 1'b1;
           tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
-        if (allocated_valid_q && allocated_tag_q == i[7:0]) tag_last_q[i] <= allocated_last_q;
       end
     end
   end
@@ -225,6 +235,7 @@ module tbl_axi_out_rtrk (
       .retire_drain(id_drain),
       .rdy_valid   (rdy_valid),
       .rdy_tag     (head_tag),
+      .rdy_tag_next(rdy_tag_next),
       .rdy_pop     (load)
   );
 
@@ -250,11 +261,7 @@ module tbl_axi_out_rtrk (
       if (load) begin
         cur_valid_q <= 1'b1;
         cur_tag_q <= head_tag;
-        cur_addr_q <= tag_addr_q[head_tag];
-        cur_left_q <= tag_beats_m1_q[head_tag];
-        cur_size_q <= tag_size_q[head_tag];
-        cur_last_q <= tag_last_q[head_tag];
-        cur_id_q <= tag_id_q[head_tag];
+        {cur_last_q, cur_id_q, cur_left_q, cur_size_q, cur_addr_q} <= tag_fields;
         cur_resp_q <= tag_resp_q[head_tag];
       end else if (beat_go) begin
         if (cur_final) cur_valid_q <= 1'b0;

@@ -30,9 +30,7 @@ module tbl_axi_out_wtrk (
 
   reg [NUM_TAG-1:0] tag_done_q;
   reg [1:0] tag_resp_q[0:NUM_TAG-1];
-  reg [NUM_TAG-1:0] tag_last_q;
-  // Burst IDs per piece, kept as one vector so that synthesis builds flops
-  reg [6*NUM_TAG-1:0] tag_id_q;
+  wire [6:0] tag_fields;
 
   reg [10:0] fresh_tag_q;
   reg [1:0] wt_worst_q[0:63];
@@ -47,11 +45,6 @@ module tbl_axi_out_wtrk (
 
   // Hand out tags never used since reset first, then freed ones
   wire free_empty;
-  // The free list holds at most every tag, so it never overflows
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire free_full;
-  wire [10:0] free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] free_head;
   wire fresh_left = !fresh_tag_q[10];
   wire retire;
@@ -59,21 +52,17 @@ module tbl_axi_out_wtrk (
   assign alloc_tag  = fresh_left ? fresh_tag_q[9:0] : free_head;
   assign alloc_full = !fresh_left && free_empty;
 
-  tbl_axi_out_fifo #(
+  tbl_axi_out_tag_pool #(
       .WIDTH(10),
-      .DEPTH(NUM_TAG),
-      .AW   (10)
-  ) u_free_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (retire),
-      .push_data(retire_tag_q),
-      .pop      (alloc_valid && !fresh_left),
-      .head     (free_head),
-      .empty    (free_empty),
-      .full     (free_full),
-      .count    (free_count)
+      .DEPTH(NUM_TAG)
+  ) u_free_pool (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (retire),
+      .push_tag(retire_tag_q),
+      .pop     (alloc_valid && !fresh_left),
+      .head    (free_head),
+      .empty   (free_empty)
   );
 
   // Record the new piece a cycle after its tag is handed out, off the path from the source
@@ -100,8 +89,24 @@ module tbl_axi_out_wtrk (
 
   always @(posedge clk) begin
     allocated_id_q <= alloc_id;
-    if (allocated_valid_q) tag_id_q[6*allocated_tag_q+:6] <= allocated_id_q;
   end
+
+  // Keep each piece's ID and last flag, read at the ready queue head's next value
+  wire [9:0] rdy_tag_next;
+
+  tbl_ram_2p #(
+      .DEPTH(NUM_TAG),
+      .WIDTH(7),
+      .AW   (10)
+  ) u_tag_ram (
+      .clk    (clk),
+      .wr_en  (allocated_valid_q),
+      .wr_addr(allocated_tag_q),
+      .wr_data({allocated_last_q, allocated_id_q}),
+      .rd_en  (1'b1),
+      .rd_addr(rdy_tag_next),
+      .rd_data(tag_fields)
+  );
 
   // Decode the completion lanes; a tag is answered at most once in a cycle
   reg [NUM_TAG-1:0] cpl_hit;
@@ -126,7 +131,6 @@ module tbl_axi_out_wtrk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_done_q <= {NUM_TAG{1'b0}};
-      tag_last_q <= {NUM_TAG{1'b0}};
       for (i = 0; i < NUM_TAG; i = i + 1) tag_resp_q[i] <= TBL_RESP_OKAY;
     end else begin
       for (i = 0; i < NUM_TAG; i = i + 1) begin
@@ -142,7 +146,6 @@ module tbl_axi_out_wtrk (
           tag_done_q[i] <= 1'b1;
           tag_resp_q[i] <= cpl_hit_resp[2*i+:2];
         end
-        if (allocated_valid_q && allocated_tag_q == i[9:0]) tag_last_q[i] <= allocated_last_q;
       end
     end
   end
@@ -167,8 +170,8 @@ module tbl_axi_out_wtrk (
     end else if (take) begin
       retire_valid_q <= 1'b1;
       retire_tag_q   <= rdy_tag;
-      retire_id_q    <= tag_id_q[6*rdy_tag+:6];
-      retire_last_q  <= tag_last_q[rdy_tag];
+      retire_id_q    <= tag_fields[5:0];
+      retire_last_q  <= tag_fields[6];
       retire_resp_q  <= tag_resp_q[rdy_tag];
     end else if (retire) begin
       retire_valid_q <= 1'b0;
@@ -195,6 +198,7 @@ module tbl_axi_out_wtrk (
       .retire_drain(drain_valid),
       .rdy_valid   (rdy_valid),
       .rdy_tag     (rdy_tag),
+      .rdy_tag_next(rdy_tag_next),
       .rdy_pop     (take)
   );
 

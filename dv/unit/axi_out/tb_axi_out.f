@@ -1,6 +1,8 @@
 +incdir+rtl/include
 rtl/common/tbl_ram_sp.v
+rtl/common/tbl_ram_2p.v
 rtl/bridge/tbl_axi_out_fifo.v
+rtl/bridge/tbl_axi_out_tag_pool.v
 rtl/bridge/tbl_axi_out_order.v
 rtl/bridge/tbl_axi_out_rdreq.v
 rtl/bridge/tbl_axi_out_wrreq.v
