@@ -95,27 +95,10 @@ module tbl_axi_out_order #(
     ord_release_tag[TAG_W*10+:TAG_W] = ord_walk_q;
   end
 
-  // Link pieces
-  // The links are read at the queue head's next value in every cycle, so the link of the
-  // head is on the RAM output while it is the head. A link written in the cycle of the pop is
-  // taken from the write below.
+  // Link pieces; the link of the queue head is looked up below
   wire [TAG_W-1:0] ord_link_at = ord_tail_q[alloc_id];
   wire [TAG_W-1:0] ord_head_next;
   wire [TAG_W-1:0] ord_head_link;
-
-  tbl_ram_2p #(
-      .DEPTH(NUM_TAG),
-      .WIDTH(TAG_W),
-      .AW   (TAG_W)
-  ) u_next (
-      .clk    (clk),
-      .wr_en  (ord_append),
-      .wr_addr(ord_link_at),
-      .wr_data(alloc_tag),
-      .rd_en  (1'b1),
-      .rd_addr(ord_head_next),
-      .rd_data(ord_head_link)
-  );
 
   // Keep the next piece of the piece taken last
   wire ord_ready_pop;
@@ -259,5 +242,49 @@ module tbl_axi_out_order #(
   assign rdy_valid = (ord_ready_count_q != 7'd0);
   assign rdy_tag = ord_head_q;
   assign rdy_tag_next = ord_head_next;
+
+  generate
+    if (NUM_TAG * TAG_W > 4096) begin : g_link_ram
+      // Read the links at the queue head's next value in every cycle
+      // A link written to the entry being read is forwarded here rather than by the RAM
+      // wrapper, because both candidates of the head are compared ahead and the late pop only
+      // selects. A link written in the cycle of the pop is taken from the write above.
+      wire [TAG_W-1:0] ram_link;
+      reg link_hit_q;
+      reg [TAG_W-1:0] link_data_q;
+      wire link_hit_step = ord_append && (ord_link_at == ord_head_step);
+      wire link_hit_keep = ord_append && (ord_link_at == ord_head_keep);
+
+      tbl_ram_2p #(
+          .DEPTH (NUM_TAG),
+          .WIDTH (TAG_W),
+          .AW    (TAG_W),
+          .BYPASS(0)
+      ) u_next (
+          .clk    (clk),
+          .wr_en  (ord_append),
+          .wr_addr(ord_link_at),
+          .wr_data(alloc_tag),
+          .rd_en  (1'b1),
+          .rd_addr(ord_head_next),
+          .rd_data(ram_link)
+      );
+
+      always @(posedge clk) begin
+        link_hit_q <= ord_ready_pop ? link_hit_step : link_hit_keep;
+        if (ord_append) link_data_q <= alloc_tag;
+      end
+
+      assign ord_head_link = link_hit_q ? link_data_q : ram_link;
+    end else begin : g_link_flops
+      // Small link arrays stay in flops, read at the head register
+      reg [TAG_W*NUM_TAG-1:0] ord_next_q;
+      always @(posedge clk) begin
+        if (ord_append) ord_next_q[TAG_W*ord_link_at+:TAG_W] <= alloc_tag;
+      end
+
+      assign ord_head_link = ord_next_q[TAG_W*ord_head_q+:TAG_W];
+    end
+  endgenerate
 
 endmodule

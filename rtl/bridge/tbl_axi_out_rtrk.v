@@ -131,12 +131,15 @@ module tbl_axi_out_rtrk (
 
   // Keep each piece's beat address, size, beat count, ID and last flag, read at the ready
   // queue head's next value
+  // A tag reaches the queue head a cycle after its fields are written at the earliest, so a
+  // read never meets the write of its own entry and needs no forwarding.
   wire [7:0] rdy_tag_next;
 
   tbl_ram_2p #(
       .DEPTH(NUM_TAG),
       .WIDTH(26),
-      .AW   (8)
+      .AW   (8),
+      .BYPASS(0)
   ) u_tag_ram (
       .clk(clk),
       .wr_en(allocated_valid_q),

@@ -92,12 +92,15 @@ module tbl_axi_out_wtrk (
   end
 
   // Keep each piece's ID and last flag, read at the ready queue head's next value
+  // A tag reaches the queue head a cycle after its fields are written at the earliest, so a
+  // read never meets the write of its own entry and needs no forwarding.
   wire [9:0] rdy_tag_next;
 
   tbl_ram_2p #(
       .DEPTH(NUM_TAG),
       .WIDTH(7),
-      .AW   (10)
+      .AW   (10),
+      .BYPASS(0)
   ) u_tag_ram (
       .clk    (clk),
       .wr_en  (allocated_valid_q),

@@ -3,7 +3,8 @@
 module tbl_ram_2p #(
     parameter integer DEPTH = 256,
     parameter integer WIDTH = 38,
-    parameter integer AW = 8
+    parameter integer AW = 8,
+    parameter integer BYPASS = 1
 ) (
     input wire clk,
     input wire wr_en,
@@ -28,9 +29,10 @@ module tbl_ram_2p #(
       // Small arrays stay in flops
       reg [WIDTH-1:0] mem_q[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
+      wire hit = (BYPASS != 0) && wr_en && (wr_addr == rd_addr);
       always @(posedge clk) begin
         if (wr_en) mem_q[wr_addr] <= wr_data;
-        if (rd_en) rdata_q <= (wr_en && (wr_addr == rd_addr)) ? wr_data : mem_q[rd_addr];
+        if (rd_en) rdata_q <= hit ? wr_data : mem_q[rd_addr];
       end
       assign rd_data = rdata_q;
     end else begin : g_macro
@@ -58,16 +60,17 @@ module tbl_ram_2p #(
 
       // Forward the data written to the entry being read
       // The macros do not define a read of the entry written on the same edge, so the
-      // wrapper keeps its own copy of the write and returns it instead.
+      // wrapper keeps its own copy of every write and returns it instead. The copy is taken
+      // on the write alone, which keeps a late read address off its enable.
       reg bypass_q;
       reg [WIDTH-1:0] bypass_data_q;
-      wire bypass = rd_en && wr_en && (rd_addr == wr_addr);
+      wire bypass = (BYPASS != 0) && rd_en && wr_en && (rd_addr == wr_addr);
       always @(posedge clk) begin
         if (rd_en) begin
           rd_sel_q <= rd_sel;
           bypass_q <= bypass;
         end
-        if (bypass) bypass_data_q <= wr_data;
+        if (wr_en) bypass_data_q <= wr_data;
       end
 
       genvar r;
