@@ -384,19 +384,17 @@ register. Because nothing is searched, a class whose answers
 stall holds back only the IDs whose next piece it carries, and no request
 waits for another class.
 
-Tag state in two-port RAM (planned)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Tag state in two-port RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This change is not in the RTL yet and is described here for its review. The
-tracker arrays that are written at one entry and read at another in the same
-cycle move into ``tbl_ram_2p``, which builds each of them as follows:
+The tracker arrays that are written at one entry and read at another in the
+same cycle are kept in ``tbl_ram_2p``, which builds each of them as follows:
 
 =============================  ============  ===========  ==========  ========================
 Array (per port)               Size          Written at   Read for    Built from
 =============================  ============  ===========  ==========  ========================
 read tag fields                256 x 26      allocation   next head   2 ``fakeregfile_128x64``
-read next-tag links            256 x 8       append       next head   flops (2,048 bits)
-read tag free list             256 x 8       retire       allocation  flops (2,048 bits)
+read next-tag links            256 x 8       append       head        flops (2,048 bits)
 write tag fields               1,024 x 7     allocation   next head   8 ``fakeregfile_128x64``
 write next-tag links           1,024 x 10    append       next head   8 ``fakeregfile_128x64``
 write tag free list            1,024 x 10    retire       allocation  8 ``fakeregfile_128x64``
@@ -405,29 +403,30 @@ write tag free list            1,024 x 10    retire       allocation  8 ``fakere
 The read tag fields are the beat address, size, beat count, ID and last bit,
 and the write tag fields are the ID and last bit. The done, status and waiting
 bits stay in flops, because a flush sets all of them in one cycle and up to
-eight completion lanes write them at once.
+eight completion lanes write them at once. The read tag free list (256 x 8 bits)
+stays a flop FIFO.
 
 The ready queue loads its head register with the entry that the pop selects.
-The same value is the read address of the tag state and link RAMs in every
-cycle, so in the next cycle their outputs hold the state of the head. A tag's
-fields are written in its allocation cycle, and its earliest release is
-registered, so the tag reaches the head a cycle after the write at the
-earliest. A link written in the cycle in which it is read is returned by the
-wrapper's bypass, and a link written in the cycle in which the head is popped
-is taken from the write, as it is now. The late pop therefore reaches the RAM
-read address, which adds the macro's setup time (50 ps) to the pop path. If
-that path misses the clock, the state of the entry after the head is read a
-cycle ahead instead. The RAMs are read in every cycle in which the head register
-is valid, because the macros do not hold their output through a cycle without a
-read. A flush frees no tag and leaves the free lists alone, because the pieces
-it completes keep their tags until they retire.
+The same value is the read address of the tag field and link RAMs in every
+cycle, so in the next cycle their outputs hold the state of the head, also
+while a head waits for several cycles. A tag's fields are written in its
+allocation cycle, and its earliest release is registered, so the tag reaches
+the head a cycle after the write at the earliest and the field RAMs need no
+forwarding. A link written to the entry being read is forwarded by the order
+logic, which compares the write with both candidates of the head ahead, so the
+late pop only selects. A link written in the cycle in which the head is popped
+is taken from the write. The read tracker's links (2,048 bits) stay in flops
+and are read at the head register. The late pop reaches the RAM read address,
+which adds the macro's setup time to the pop path. A flush frees no tag and leaves the free lists alone, because the
+pieces it completes keep their tags until they retire.
 
-A free list keeps its oldest entries in a three-entry head stage in flops and
-the others in the RAM. The RAM is read at an address held in a flop, whenever
-the head stage and the reads in flight hold fewer than three entries, so the
-late allocation never reaches the macro and the list hands out one tag per
-cycle. A tag retired into a list whose RAM part is empty is written straight
-into the head stage.
+The write tag free list (``tbl_axi_out_tag_pool``) writes every retired tag to
+its RAM and reads tags back into a stage of three flops, which hands them out.
+The RAM is read at an address held in a flop whenever the stage and the read in
+flight hold fewer than three tags, so the late allocation never reaches the
+macro and the list hands out one tag per cycle. Tags leave in no particular
+order. A retired tag can be handed out again three cycles after its retirement
+at the earliest.
 
 Write class per ID
 ~~~~~~~~~~~~~~~~~~
@@ -687,9 +686,11 @@ receive tail rows              8 rows of 1,024 bits                   flops
 receive row-write queue        8 rows of 1,024 bits                   flops
 receive bank write row         1 row of 1,024 bits                    flops
 commit flit entries            3 x 2,048 bits                         flops
-read tag state                 4 ports x 256 x 38 bits                flops
-write tag state                4 ports x 1,024 x 21 bits              flops
-write tag free lists           4 ports x 1,024 x 10 bits              flops
+read tag fields                4 ports x 256 x 26 bits                8 register files
+read tag flags and links       4 ports x 256 x 12 bits                flops
+write tag fields and links     4 ports x 1,024 x 17 bits              64 register files
+write tag flags                4 ports x 1,024 x 4 bits               flops
+write tag free lists           4 ports x 1,024 x 10 bits              32 register files
 =============================  =====================================  ==============
 
 The figures are those of the endpoint. In the switch build the source queue
@@ -707,12 +708,9 @@ single-port macros cannot serve their accesses:
 - A commit flit entry is written whole in the commit cycle while the CRC stage
   and the output stage read the other entries in the same cycle.
 
-The tag state holds per tag the next-tag link, ID, status, done, last and
-waiting bits, and for reads the beat address, size and count. The done,
-status and waiting bits stay in flops because a flush sets every one of them in
-a single cycle and up to eight completion lanes write them at once. The
-next-tag, ID and free-list arrays are written at one tag and read at an
-unrelated tag in the same cycle, which one single-port RAM cannot serve.
+The trackers' done, status and waiting bits stay in flops because a flush sets
+every one of them in a single cycle and up to eight completion lanes write them
+at once. Their other tag state is in two-port RAM (see the outbound bridge).
 
 The other arrays of the outbound bridge stay in flops for these reasons:
 
@@ -775,7 +773,10 @@ macros do not hold their output through a cycle without a read. The flop form
 happens to hold it, but you must not rely on that. A read of the entry written
 in the same cycle returns the new data. The macros leave that case undefined,
 so the wrapper registers a hit flag and a copy of the write data and selects
-them at its output. The simulation models in ``dv/models`` give X for both
+them at its output. With ``BYPASS`` set to 0 the wrapper leaves out that
+forwarding, and a read of the entry written in the same cycle is undefined. A
+user that sets it must never make such a read, or must forward the write
+itself. The simulation models in ``dv/models`` give X for both
 undefined cases, so a design that depends on either fails in simulation.
 
 The macros' write enables and read enables are active high. Their write masks

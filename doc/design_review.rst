@@ -391,8 +391,8 @@ Review of the tag state in two-port RAM
 ---------------------------------------
 
 The reviewed change is the move of the outbound trackers' tag fields, next-tag
-links and free lists into ``tbl_ram_2p``, as planned in ``design.rst``. It is
-not built yet. The plan was changed for T2 and T3.
+links and free lists into ``tbl_ram_2p``. It was reviewed as a plan and is
+built with the fixes of T2 and T3.
 
 .. list-table::
    :header-rows: 1
@@ -419,14 +419,16 @@ not built yet. The plan was changed for T2 and T3.
      - The late pop of the ready queue reaches the RAM read address and adds
        the macro's setup time to the pop path, which may miss 450 MHz.
      - medium
-     - Time ``tbl_axi_out`` alone before and after the change. If the pop path
-       misses, read the state of the entry after the head a cycle ahead.
-     - not built
+     - The pop path missed by up to 508 ps in ``tbl_axi_out`` synthesized
+       alone, through the forwarding compares on the late read address. The
+       link write is now compared with both candidates of the head ahead, the
+       field RAMs need no forwarding, and the read links stay in flops read at
+       the head register.
+     - synthesis of ``tbl_axi_out`` alone (no RAM path fails)
    * - T3
      - A head that stays at the head for several cycles while its beats wait
        would take its fields from a read of an earlier cycle, and the macros
        do not hold their output after a cycle without a read.
      - low
-     - Read the tag state RAMs in every cycle in which the head register is
-       valid.
-     - not built
+     - The tag state RAMs are read in every cycle.
+     - ``axi_out`` (port 3 holds RREADY low), ``uc3_rready_l200``
