@@ -542,14 +542,10 @@ limit from none while both fail.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below were measured on the tree as committed with the steps of
-``make test`` and ``make coverage``, but not by one run of them. The unit tests
-and one test of each top-level testbench ran through
-``dv/run_tests.py --coverage``, the other Verilator tests of the two top-level
-testbenches ran from the same coverage builds with the plusargs of their lines
-in ``dv/tests/tests.txt``, and ``dv/coverage/report.py`` merged the data of all
-73 Verilator tests. Every test passed except ``lossy_replay_credit``, the known
-failure, which stops before it writes its data.
+The figures below were printed by ``make coverage`` on the tree as committed,
+after ``dv/run_tests.py`` had run the 51 endpoint, 11 switch-port and 12 unit
+tests of Verilator into one build folder in three runs. Every test passed and
+every test left its data.
 
 ===========  ==================  ==================
 Unit         Lines               Branches
@@ -557,43 +553,33 @@ Unit         Lines               Branches
 ram          1 of 1              2 of 2
 link_ctrl    15 of 15            14 of 14
 rx           62 of 62            80 of 80
-rxbuf        153 of 153          102 of 102
-credit       94 of 94            40 of 42
-tx_packer    207 of 207          232 of 232
+rxbuf        157 of 157          106 of 106
+credit       95 of 95            42 of 44
+tx_packer    216 of 216          256 of 256
 replay       13 of 13            34 of 34
-axi_in       170 of 170          395 of 398
-axi_out      181 of 181          288 of 288
+axi_in       229 of 230          522 of 524
+axi_out      182 of 182          302 of 302
 apb_regs     31 of 31            44 of 44
 sw_egress    15 of 15            38 of 38
-all          942 of 942 (100%)   1,269 of 1,274 (99.6%)
+all          1,016 of 1,017      1,440 of 1,444
+             (99.9%)             (99.7%)
 ===========  ==================  ==================
 
 Counted per instance, as ``verilator_coverage`` counts them, the figures are
-99.1% of 3,156 line points and 99.1% of 4,082 branch points. The unit tests
-alone reach every line and 99.3% of the branches of the units they build. The five branch points
-that no test reached are these:
+99.1% of 3,281 line points and 99.2% of 4,456 branch points. The points that
+no test reached are these:
 
-=================================  =================================================
-Point                              Case that would reach it
-=================================  =================================================
-``tbl_credit_ret``, the saturated  more than 255 slots freed on one VC and pool
-count of a credit pair             before the pair is reported, for example a
-                                   ``credit`` unit case that frees a large burst
-                                   while credit flits are held back
-``tbl_credit_ret``, the age         a pair left unreported for 255 cycles, for
-counter held at its maximum        example the same case with the transmit side
-                                   busy for that long
-``tbl_axi_in_txn``, the second     two rows retired in one cycle while the free
-retired row written to the head    list holds exactly one entry, in the ``axi_in``
-of the free list                   unit test
-``tbl_axi_in_req``, a data slot    a slot past the strobe slots of a header that
-past the strobes that is not       does not carry write data; this may be
-written (two points)               unreachable, and is not excluded
-=================================  =================================================
+=====================================  ===========================================
+Point                                  Kind
+=====================================  ===========================================
+``tbl_axi_in_rsp``, line 559           line, an ``else if`` arm of two lines
+``tbl_credit_ret``, line 290           branch, the saturated count of a credit
+                                       pair
+``tbl_credit_ret``, line 167           branch, the age counter held at its maximum
+``tbl_axi_in_req``, lines 491 and 502  branch, the ``else`` of each condition
+=====================================  ===========================================
 
-Of the cover points, every counted one was reached. That run was made before
-the bound checkers counted their points, so the 14 points in their table were
-reported as not counted.
+Every cover point of the test plan was counted and reached.
 
 Cost
 ~~~~
