@@ -89,27 +89,12 @@ kept as thermometer bits, and the levels are monotone, so the level at that
 count is an AND-OR of the registers.
 
 Up to two messages are granted per cycle, and both debit the tracker in the
-grant cycle. The candidates are ordered in nine tiers by the signs of their
-class and port deficits and by whether one more quantum would make each
-positive. A class that one quantum does not lift keeps its ports in that same
-order, because a single busy class stays there for long stretches and would
-otherwise hand every port replenish to its lowest source, whatever that
-source's debt. The first grant is the lowest candidate of the first
+grant cycle. The candidates are ordered in eight tiers by the signs of their
+class and port deficits. The first grant is the lowest candidate of the first
 tier that has one, and the second is the highest candidate of that tier that
 can take a second grant, unless that is the first grant itself. A second grant
 on one pool needs room for both at their largest size, and a source that can
-take a second grant can also take a first.
-
-When the first grant's tier holds no second candidate, the second grant goes
-to the highest source that can take a second grant and whose class and port
-deficits are both above minus one quantum, unless that is the first grant.
-Such a grant is charged as usual but replenishes no port, because it says
-nothing about the other ports of its class. Its debt stays within one quantum
-and one message, so every port still receives its quantum at each replenish
-and the weights hold. Without it, a tier with a single candidate limits the
-arbiter to one message per cycle. Half of the messages of mixed reads and
-writes are one slot long, so one message per cycle carries about six slots
-against the 7.5 that the link takes. The tier of each source depends
+take a second grant can also take a first. The tier of each source depends
 only on registered deficit bits, so the arbiter orders every pair of sources
 (lower tier, or same tier and lower index) from them while the credit bits are
 formed. Each grant is then one wide AND-OR of the credit bits against that
@@ -138,13 +123,9 @@ and reads them from there until they are taken, because a staged row may be
 written to the same bank meanwhile. No property of the RAM macro beyond read
 data in the cycle after a read is needed.
 
-The open flit holds up to ``TBL_PK_ACC_SLOTS`` (23) slots beside two closed
-flits that wait for the commit stage. The commit stage reads the first of them
-from its register, and the second (the spare) moves up as the first is taken.
-Three rows are taken whenever a flit can close, and the leftover then always
-fits. The commit stage takes a flit every other cycle, so with a single closed
-flit the take would stall in each cycle between commit slots once the open
-flit is half full, and the fetch would run at half its rate. The aligner places the slots at the fill point
+The open flit holds up to ``TBL_PK_ACC_SLOTS`` (23) slots beside the flit that
+waits for the commit stage. Three rows are taken whenever a flit can leave, and
+the leftover then always fits. The aligner places the slots at the fill point
 of the open flit and hands the flit to the commit stage when it is full or when
 nothing has been eligible for ``TBL_CLOSE_WAIT`` cycles. The offsets of the
 second and third row are registered beside the fill point, formed for every
@@ -169,8 +150,8 @@ switch port          6 rows          kept (``KEEP_OPEN_MSG``), see below
 ===================  ==============  ========================================
 
 In the packer unit tests of ``make test``, 64 to 256 B reads and writes in both
-directions use 99.9% of the link in the endpoint's configuration
-(``tx_packer``) and 99.3% in the switch port's (``tx_packer_switch``), and the
+directions use 97.8% of the link in the endpoint's configuration
+(``tx_packer``) and 97.2% in the switch port's (``tx_packer_switch``), and the
 weighted shares stay within 0.1 points of their targets in both. Streamed 64 B
 writes fill every flit with three whole writes, also once their supply is
 steady again after gaps that closed flits early.

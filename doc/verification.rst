@@ -255,8 +255,7 @@ Test                  What it checks
                       drops, and the HBM model's data and per-ID order
 ``tx_packer``         every message once, intact and in source order; kinds and
                       pool bits; no pool or cap exceeded, including two grants on
-                      one pool; packing of streamed 64-byte writes; weighted shares,
-                      also with every message longer than the smallest quantum
+                      one pool; packing of streamed 64-byte writes; weighted shares
 ``tx_packer_switch``  the same in the switch build, with one source per VC
 ``replay``            flit choice order, slot 0, CRC, go-back-N on NAK and timeout,
                       retry limit, first data flit lost after initialization

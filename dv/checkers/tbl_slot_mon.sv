@@ -195,46 +195,16 @@ module tbl_slot_mon #(
     else stage_now = STAGE_GRANT;
   end
 
-  // Hold the cause of each flit the aligner holds, from the cycle it was
-  // closed, until the commit stage takes it
-  typedef struct packed {
-    empty_cause_e cause;
-    logic         pending;
-  } close_t;
-
-  close_t close_q[2];
-  int unsigned close_count;
-  close_t close_new;
-  logic take_now;
-  assign close_new = '{cause_now, msg_queued};
-  assign take_now  = pk_flit_valid && pk_flit_ready;
-
+  // Hold the cause at the cycle the aligner closed the flit on offer
+  empty_cause_e close_cause_q;
+  logic close_pending_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_count <= 0;
-    end else if (lc_flush) begin
-      close_count <= 0;
-    end else begin
-      case ({
-        align_emit, take_now
-      })
-        2'b01: begin
-          close_q[0]  <= close_q[1];
-          close_count <= close_count - 1;
-        end
-        2'b10: begin
-          if (close_count >= 2) fail("more closed flits than the aligner holds");
-          else close_q[close_count] <= close_new;
-          close_count <= close_count + 1;
-        end
-        2'b11: begin
-          if (close_count == 2) begin
-            close_q[0] <= close_q[1];
-            close_q[1] <= close_new;
-          end else close_q[0] <= close_new;
-        end
-        default: ;
-      endcase
+      close_cause_q   <= CAUSE_NO_MSG;
+      close_pending_q <= 1'b0;
+    end else if (align_emit) begin
+      close_cause_q   <= cause_now;
+      close_pending_q <= msg_queued;
     end
   end
 
@@ -299,8 +269,8 @@ module tbl_slot_mon #(
         else begin
           commit_entry.flit_class = CLASS_NEW;
           commit_entry.msg_slots = kinds_used;
-          commit_entry.cause = close_q[0].cause;
-          commit_entry.pending = close_q[0].pending;
+          commit_entry.cause = close_cause_q;
+          commit_entry.pending = close_pending_q;
           commit_entry.stage = STAGE_CLOSE;
         end
       end
@@ -458,40 +428,7 @@ module tbl_slot_mon #(
   longint unsigned total;
   assign total = 64'(SLOTS) * flits;
 
-  // Go-back-N ceiling from the monitor's own counts, taking the flits resent per
-  // round as the round trip
-  function automatic real go_back_n_ceiling();
-    real loss_per_flit, round_trip;
-    if (flits == 0 || replay_rounds == 0) return 100.0;
-    loss_per_flit = real'(replay_rounds) / real'(flits);
-    round_trip = real'(slots_replayed) / real'(SLOTS) / real'(replay_rounds);
-    return 100.0 / (1.0 + loss_per_flit * round_trip);
-  endfunction
-
   final begin
-    if (replay_rounds != 0)
-      $display(
-          "%m: go-back-N ceiling %0.2f%% from %0d replay rounds in %0d flits, %0.1f flits resent a round; new messages %s; lost to replayed flits %s, to idle slots with a message waiting %s, to control flits %s, to slots with no message or credit %s",
-          go_back_n_ceiling(),
-          replay_rounds,
-          flits,
-          real'(slots_replayed) / real'(SLOTS) / real'(replay_rounds),
-          share(
-              slots_msg, total
-          ),
-          share(
-              slots_replayed, total
-          ),
-          share(
-              slots_no_msg_pending, total
-          ),
-          share(
-              slots_control, total
-          ),
-          share(
-              slots_no_msg - slots_no_msg_pending + slots_credit + slots_replay_full, total
-          )
-      );
     $display(
         "%m: %0d flits, %0d payload slots: messages %0d (%s), replayed flits %0d (%s), control flits %0d (%s), idle with a message waiting %0d (%s), no message %0d (%s), credits %0d (%s), replay window full %0d (%s), %0d replay rounds",
         flits, total, slots_msg, share(slots_msg, total), slots_replayed, share(

@@ -17,7 +17,6 @@ module tbl_tx_align_chk #(
     input logic pack_take,
     input logic emit,
     input logic out_valid_q,
-    input logic spare_valid_q,
     input logic pk_flit_ready,
     input logic [29:0] out_kinds_q
 );
@@ -45,12 +44,8 @@ module tbl_tx_align_chk #(
 
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      emit |-> !spare_valid_q || pk_flit_ready)
+      emit |-> !out_valid_q || pk_flit_ready)
   else $error("flit overwritten before it was taken");
-
-  a_spare_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q |-> out_valid_q)
-  else $error("spare flit without a flit ahead of it");
 
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n || flush) pack_take |-> fetch_valid_q)
@@ -91,7 +86,6 @@ bind tbl_tx_align tbl_tx_align_chk #(
     .pack_take    (pack_take),
     .emit         (emit),
     .out_valid_q  (out_valid_q),
-    .spare_valid_q(spare_valid_q),
     .pk_flit_ready(pk_flit_ready),
     .out_kinds_q  (out_kinds_q)
 );

@@ -16,7 +16,6 @@ module tbl_tx_arb_chk #(
     input logic [NSRC-1:0] pick2,
     input logic grant1,
     input logic grant2,
-    input logic ride2,
     input logic [1:0] gnt_valid_q,
     input logic [2*SRC_W-1:0] gnt_src_q,
     input logic [5:0] gnt_vc_q,
@@ -82,12 +81,10 @@ module tbl_tx_arb_chk #(
   // Count cycles of two grants, and of two on one pool
   longint unsigned cover_two_grants = 0;
   longint unsigned cover_two_one_pool = 0;
-  longint unsigned cover_ride = 0;
   wire same_pool = gnt_pool_q[0] == gnt_pool_q[1] &&
       (gnt_pool_q[0] || gnt_vc_q[2:0] == gnt_vc_q[5:3]);
 
   always @(posedge clk) begin
-    if (rst_n && grant2 && ride2) cover_ride <= cover_ride + 1;
     if (rst_n && gnt_valid_q == 2'b11) begin
       cover_two_grants <= cover_two_grants + 1;
       if (same_pool) cover_two_one_pool <= cover_two_one_pool + 1;
@@ -96,10 +93,9 @@ module tbl_tx_arb_chk #(
 
   final
     $display(
-        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants from a later tier",
+        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool",
         cover_two_grants,
-        cover_two_one_pool,
-        cover_ride
+        cover_two_one_pool
     );
 
 endmodule
@@ -120,7 +116,6 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .pick2          (pick2),
     .grant1         (grant1),
     .grant2         (grant2),
-    .ride2          (s_ride2),
     .gnt_valid_q    (gnt_valid_q),
     .gnt_src_q      (gnt_src_q),
     .gnt_vc_q       (gnt_vc_q),

@@ -429,19 +429,12 @@ module tbl_tx_align #(
   reg out_valid_q;
   reg [NP*SW-1:0] out_data_q;
   reg [2*NP-1:0] out_kinds_q;
-  reg spare_valid_q;
-  reg [NP*SW-1:0] spare_data_q;
-  reg [2*NP-1:0] spare_kinds_q;
   reg [WAIT_W-1:0] idle_cnt_q;
 
   // Compare the fetched slots with the room left beside and behind the open
-  // flit, both registered, because the take decides the next fetch. A spare
-  // flit register behind the one the commit stage reads lets the open flit
-  // close while a flit waits for its commit slot. Without it, the take stalls
-  // in every cycle between commit slots once the open flit is half full.
+  // flit, both registered, because the take decides the next fetch
   reg [5:0] room_q, room_emit_q;
-  wire can_emit = ~spare_valid_q | pk_flit_ready;
-  wire head_free = ~out_valid_q | pk_flit_ready;
+  wire can_emit = ~out_valid_q | pk_flit_ready;
   wire [5:0] in_total = fill_q + in_n_q;
   assign pack_take = fetch_valid_q & ((in_n_q <= room_q) | (can_emit & (in_n_q <= room_emit_q)));
   wire idle = ~fetch_valid_q & ~have0 & ~|gnt_valid;
@@ -544,8 +537,6 @@ module tbl_tx_align #(
       acc_kinds_q <= {2 * ACC{1'b0}};
       out_valid_q <= 1'b0;
       out_kinds_q <= {2 * NP{1'b0}};
-      spare_valid_q <= 1'b0;
-      spare_kinds_q <= {2 * NP{1'b0}};
       idle_cnt_q <= {WAIT_W{1'b0}};
     end else if (flush) begin
       fill_q <= 6'd0;
@@ -556,8 +547,6 @@ module tbl_tx_align #(
       acc_kinds_q <= {2 * ACC{1'b0}};
       out_valid_q <= 1'b0;
       out_kinds_q <= {2 * NP{1'b0}};
-      spare_valid_q <= 1'b0;
-      spare_kinds_q <= {2 * NP{1'b0}};
       idle_cnt_q <= {WAIT_W{1'b0}};
     end else begin
       fill_q <= fill_after;
@@ -567,16 +556,11 @@ module tbl_tx_align #(
       room_emit_q <= TAKE_MAX - fill_after;
       acc_kinds_q <= emit_full ? comb_kinds[2*NP+:2*ACC] :
           (close_go ? {2 * ACC{1'b0}} : comb_kinds[0+:2*ACC]);
-      // Move the spare flit up as the commit stage takes the head
-      if (head_free) begin
-        out_valid_q   <= spare_valid_q | emit;
-        spare_valid_q <= spare_valid_q & emit;
-        if (spare_valid_q) out_kinds_q <= spare_kinds_q;
-        else if (emit) out_kinds_q <= comb_kinds[0+:2*NP];
-        if (spare_valid_q && emit) spare_kinds_q <= comb_kinds[0+:2*NP];
-      end else if (emit) begin
-        spare_valid_q <= 1'b1;
-        spare_kinds_q <= comb_kinds[0+:2*NP];
+      if (emit) begin
+        out_valid_q <= 1'b1;
+        out_kinds_q <= comb_kinds[0+:2*NP];
+      end else if (pk_flit_ready) begin
+        out_valid_q <= 1'b0;
       end
       if (!idle || emit) idle_cnt_q <= {WAIT_W{1'b0}};
       else if (idle_cnt_q != WAIT_DONE) idle_cnt_q <= idle_cnt_q + 1'b1;
@@ -585,9 +569,7 @@ module tbl_tx_align #(
 
   always @(posedge clk) begin
     acc_q <= emit_full ? comb_data[SW*NP+:SW*ACC] : comb_data[0+:SW*ACC];
-    if (head_free && spare_valid_q) out_data_q <= spare_data_q;
-    else if (head_free && emit) out_data_q <= flit_data;
-    if (emit && (!head_free || spare_valid_q)) spare_data_q <= flit_data;
+    if (emit) out_data_q <= flit_data;
   end
 
   assign pk_flit_valid = out_valid_q;

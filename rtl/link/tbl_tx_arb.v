@@ -102,17 +102,16 @@ module tbl_tx_arb #(
   endfunction
 
   function automatic vc_repl_tier;
-    input [3:0] tier;
+    input [2:0] tier;
     begin
-      vc_repl_tier = tier >= 4'd3;
+      vc_repl_tier = tier >= 3'd3;
     end
   endfunction
 
   function automatic port_repl_tier;
-    input [3:0] tier;
+    input [2:0] tier;
     begin
-      port_repl_tier = tier == 4'd1 || tier == 4'd2 || tier == 4'd4 || tier == 4'd5 ||
-          tier == 4'd7 || tier == 4'd8;
+      port_repl_tier = tier == 3'd1 || tier == 3'd2 || tier == 3'd4 || tier == 3'd5 || tier == 3'd7;
     end
   endfunction
 
@@ -300,9 +299,9 @@ module tbl_tx_arb #(
 
   // Find the picks
   wire [NSRC-1:0] pick1, pick2;
-  wire [3:0] tier1;
+  wire [2:0] tier1;
   wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
-  wire s_sh1, s_sh2, s_any2, s_ride2;
+  wire s_sh1, s_sh2, s_any2;
   wire [MSG_W-1:0] msg1, msg2;
 
   tbl_tx_arb_pick #(
@@ -332,7 +331,6 @@ module tbl_tx_arb #(
       .s_sh1    (s_sh1),
       .s_sh2    (s_sh2),
       .s_any2   (s_any2),
-      .s_ride2  (s_ride2),
       .msg1     (msg1),
       .msg2     (msg2)
   );
@@ -351,13 +349,11 @@ module tbl_tx_arb #(
   wire pool2 = s_sh2;
 
   // Replenish a level when a pick had to reach below its positive tiers; skip
-  // the cycle after a replenish because the positive bits lag by one cycle. A
-  // second grant from a later tier says nothing about its own class's ports, so
-  // it replenishes none.
+  // the cycle after a replenish because the positive bits lag by one cycle
   wire repl_vc_d = ~gnt_repl_vc_q & grant1 & vc_repl_tier(tier1);
   wire repl_port = port_repl_tier(tier1);
   wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
-      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & ~s_ride2 & repl_port}} & f_vc2));
+      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
 
   wire [SRC_W-1:0] src1 = msg1[16+:SRC_W];
   wire [SRC_W-1:0] src2 = msg2[16+:SRC_W];

@@ -20,7 +20,7 @@ module tbl_tx_arb_pick #(
     // Picks and what they draw on
     output reg [NSRC-1:0] pick1,
     output reg [NSRC-1:0] pick2,
-    output reg [3:0] tier1,
+    output reg [2:0] tier1,
     output reg [NVC-1:0] f_vc1,
     output reg [NVC-1:0] f_vc2,
     output reg [NVC-1:0] s_res1,
@@ -30,7 +30,6 @@ module tbl_tx_arb_pick #(
     output reg s_sh1,
     output reg s_sh2,
     output reg s_any2,
-    output reg s_ride2,
     output reg [MSG_W-1:0] msg1,
     output reg [MSG_W-1:0] msg2
 );
@@ -38,25 +37,21 @@ module tbl_tx_arb_pick #(
   // Best tier of a source from its deficit bits alone. Both levels positive
   // come first, then a port replenish within a positive class, then a class
   // replenish, then both. Within a replenish, sources that one quantum brings
-  // above zero go first. A class that one quantum does not lift still keeps
-  // its ports in that order (tiers 6 to 8). A single busy class sits there for
-  // long stretches, and a merged last tier would give each port replenish to
-  // the lowest source whatever its debt, driving it to the floor.
-  function automatic [3:0] tier_of;
+  // above zero go first.
+  function automatic [2:0] tier_of;
     input vc_pos;
     input vc_rpos;
     input port_pos;
     input port_rpos;
     begin
-      if (vc_pos && port_pos) tier_of = 4'd0;
-      else if (vc_pos && port_rpos) tier_of = 4'd1;
-      else if (vc_pos) tier_of = 4'd2;
-      else if (vc_rpos && port_pos) tier_of = 4'd3;
-      else if (vc_rpos && port_rpos) tier_of = 4'd4;
-      else if (vc_rpos) tier_of = 4'd5;
-      else if (port_pos) tier_of = 4'd6;
-      else if (port_rpos) tier_of = 4'd7;
-      else tier_of = 4'd8;
+      if (vc_pos && port_pos) tier_of = 3'd0;
+      else if (vc_pos && port_rpos) tier_of = 3'd1;
+      else if (vc_pos) tier_of = 3'd2;
+      else if (vc_rpos && port_pos) tier_of = 3'd3;
+      else if (vc_rpos && port_rpos) tier_of = 3'd4;
+      else if (vc_rpos) tier_of = 3'd5;
+      else if (port_pos) tier_of = 3'd6;
+      else tier_of = 3'd7;
     end
   endfunction
 
@@ -82,7 +77,7 @@ module tbl_tx_arb_pick #(
   // Column s of a matrix holds the sources that come before source s: in a
   // lower tier, in the same tier at a lower index, or in the same tier at a
   // higher index.
-  reg [3:0] tier[0:NSRC-1];
+  reg [2:0] tier[0:NSRC-1];
   reg [NSRC-1:0] lower_tier[0:NSRC-1];
   reg [NSRC-1:0] same_below[0:NSRC-1];
   reg [NSRC-1:0] same_above[0:NSRC-1];
@@ -106,36 +101,19 @@ module tbl_tx_arb_pick #(
   // second grant, unless that is the first grant itself. A source that can take
   // a second grant can take a first (ok2 implies ok1), so every candidate for a
   // second grant in the first grant's tier lies in that tier's first-grant set.
-  //
-  // When that tier has no second candidate, the second grant goes to the
-  // highest source that can take one and whose class and port are each within
-  // one quantum of positive, unless that is the first grant. Its debt then
-  // stays within one quantum and one message, so the weights hold, while the
-  // link is not left waiting on one grant per cycle.
-  reg [NSRC-1:0] same2, ride_ok, ride;
-  reg [NSRC-1:0] index_above[0:NSRC-1];
-  reg any_same2;
-  integer ks, ka;
+  integer ks;
   always @(*) begin
     for (ks = 0; ks < NSRC; ks = ks + 1) begin
-      for (ka = 0; ka < NSRC; ka = ka + 1) index_above[ks][ka] = ka > ks;
-    end
-    ride_ok = ok2 & vrpos & prpos;
-    for (ks = 0; ks < NSRC; ks = ks + 1) begin
       pick1[ks] = ok1[ks] & ~|(ok1 & (lower_tier[ks] | same_below[ks]));
-      same2[ks] = ok2[ks] & ~|(ok1 & lower_tier[ks]) & ~|(ok2 & same_above[ks]) &
+      pick2[ks] = ok2[ks] & ~|(ok1 & lower_tier[ks]) & ~|(ok2 & same_above[ks]) &
           |(ok1 & same_below[ks]);
-      ride[ks] = ride_ok[ks] & ~|(ride_ok & index_above[ks]) & ~pick1[ks];
     end
-    any_same2 = |same2;
-    s_ride2 = ~any_same2 & |ride;
-    pick2 = any_same2 ? same2 : ride;
   end
 
   // Gather what the picks draw on
   integer gs, gv;
   always @(*) begin
-    tier1  = 4'd0;
+    tier1  = 3'd0;
     f_vc1  = {NVC{1'b0}};
     f_vc2  = {NVC{1'b0}};
     s_res1 = {NVC{1'b0}};

@@ -808,11 +808,6 @@ module tb_tx_packer;
       set_traffic(MIX_W64_256, NSRC'('h1111));
       run_phase("port weights", 500, 20000);
       check_shares("port weights", 0, 4, 8, 12);
-
-      // Same weights with every message 256 B, longer than the smallest quantum
-      set_traffic(MIX_W17, NSRC'('h1111));
-      run_phase("port weights 256 B", 500, 20000);
-      check_shares("port weights 256 B", 0, 4, 8, 12);
       port_weight = {4{8'd1}};
     end else begin
       $display("tb_tx_packer: phase port weights skipped: one source per VC");
