@@ -252,22 +252,24 @@ module tbl_axi_in_fetch #(
   // Return slots per VC and pool
   // ---------------------------------------------------------------------------
 
-  reg [7:0] fr_acc_q  [0:2*NVC-1];
+  reg [7:0] fr_acc_q[0:2*NVC-1];
   reg [2:0] fr_ptr_q;
 
-  // Register the parser's returns a cycle before they are added, to keep the parse off this path
+  // Register the parser's returns a cycle before they are added. The sums take no reset or
+  // flush, to keep the parse's path short, and their one-hot VC select is cleared instead.
   reg [5:0] fr_add0_q;
   reg [5:0] fr_add1_q;
-  reg [1:0] fr_vc_q;
+  reg [NVC-1:0] fr_vc_q;
+  always @(posedge clk) begin
+    fr_add0_q <= fr_add0;
+    fr_add1_q <= fr_add1;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fr_add0_q <= 6'd0;
-      fr_add1_q <= 6'd0;
-      fr_vc_q   <= 2'd0;
+      fr_vc_q <= {NVC{1'b0}};
     end else begin
-      fr_add0_q <= lc_flush ? 6'd0 : fr_add0;
-      fr_add1_q <= lc_flush ? 6'd0 : fr_add1;
-      fr_vc_q   <= pr_vc;
+      for (v = 0; v < NVC; v = v + 1) fr_vc_q[v] <= !lc_flush && (pr_vc == v[1:0]);
     end
   end
 
@@ -297,7 +299,7 @@ module tbl_axi_in_fetch #(
     end else begin
       for (f = 0; f < 2 * NVC; f = f + 1) begin
         fr_acc_q[f] <= fr_acc_q[f] - ((fr_valid && (fr_idx == f[2:0])) ? {3'd0, fr_cnt} : 8'd0) +
-            ((f[2:1] == fr_vc_q) ? (f[0] ? {2'd0, fr_add1_q} : {2'd0, fr_add0_q}) : 8'd0);
+            (fr_vc_q[f[2:1]] ? (f[0] ? {2'd0, fr_add1_q} : {2'd0, fr_add0_q}) : 8'd0);
       end
       if (fr_valid) fr_ptr_q <= fr_idx + 3'd1;
     end

@@ -135,30 +135,55 @@ module tbl_axi_in_open (
   assign tc_valid = tc_any;
   assign tc_slot  = tc_pick;
 
-  // Append headers to the open bursts
+  // Decode the append positions from flops
+  reg [MAX_MSGS-1:0] ap_at0[0:NSLOT-1];
+  reg [MAX_MSGS-1:0] ap_at1[0:NSLOT-1];
+  reg [4:0] ap_inc1[0:NSLOT-1];
+  reg [4:0] ap_inc2[0:NSLOT-1];
+  integer a;
+  always @* begin
+    for (a = 0; a < NSLOT; a = a + 1) begin
+      ap_at0[a]  = {{MAX_MSGS - 1{1'b0}}, 1'b1} << bu_nmsg_q[a][3:0];
+      ap_at1[a]  = {ap_at0[a][MAX_MSGS-2:0], ap_at0[a][MAX_MSGS-1]};
+      ap_inc1[a] = bu_nmsg_q[a] + 5'd1;
+      ap_inc2[a] = bu_nmsg_q[a] + 5'd2;
+    end
+  end
+
+  // Append headers to the open bursts. The second header lands behind the first when both
+  // append to one burst, and the late hits only pick among positions decoded ahead.
   reg [4:0] o_end[0:NSLOT-1];
   reg [4:0] o_nmsg[0:NSLOT-1];
   reg [MSG_W*MAX_MSGS-1:0] o_msgs[0:NSLOT-1];
   reg [16*NSLOT-1:0] o_mask;
+  reg ap_hit1;
+  reg ap_hit2;
   integer u;
+  integer k;
   always @* begin
     for (u = 0; u < NSLOT; u = u + 1) begin
-      o_end[u] = bu_end_q[u];
-      o_nmsg[u] = bu_nmsg_q[u];
+      ap_hit1 = ap1_valid && (ap1_slot == u[1:0]);
+      ap_hit2 = ap2_valid && (ap2_slot == u[1:0]);
+      o_end[u] = ap_hit2 ? ap2_end : ap_hit1 ? ap1_end : bu_end_q[u];
+      o_nmsg[u] = (ap_hit1 && ap_hit2) ? ap_inc2[u] :
+          (ap_hit1 || ap_hit2) ? ap_inc1[u] : bu_nmsg_q[u];
+      o_mask[16*u+:16] = (ap_hit1 ? ap1_mask : 16'd0) | (ap_hit2 ? ap2_mask : 16'd0);
       o_msgs[u] = bu_msgs_q[u];
-      o_mask[16*u+:16] = 16'd0;
-      if (ap1_valid && (ap1_slot == u[1:0])) begin
-        o_msgs[u][MSG_W*o_nmsg[u][3:0]+:MSG_W] = ap1_msg;
-        o_nmsg[u] = o_nmsg[u] + 5'd1;
-        o_end[u] = ap1_end;
-        o_mask[16*u+:16] = ap1_mask;
+      for (k = 0; k < MAX_MSGS; k = k + 1) begin
+        if (ap_hit2 && (ap_hit1 ? ap_at1[u][k] : ap_at0[u][k])) o_msgs[u][MSG_W*k+:MSG_W] = ap2_msg;
+        else if (ap_hit1 && ap_at0[u][k]) o_msgs[u][MSG_W*k+:MSG_W] = ap1_msg;
       end
-      if (ap2_valid && (ap2_slot == u[1:0])) begin
-        o_msgs[u][MSG_W*o_nmsg[u][3:0]+:MSG_W] = ap2_msg;
-        o_nmsg[u] = o_nmsg[u] + 5'd1;
-        o_end[u] = ap2_end;
-        o_mask[16*u+:16] = o_mask[16*u+:16] | ap2_mask;
-      end
+    end
+  end
+
+  // Count idle cycles ahead of the headers
+  reg [4:0] id_next[0:NSLOT-1];
+  integer i;
+  always @* begin
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      if (!bu_open_q[i]) id_next[i] = 5'd0;
+      else if (bu_idle_q[i] != IDLE_CLOSE[4:0]) id_next[i] = bu_idle_q[i] + 5'd1;
+      else id_next[i] = bu_idle_q[i];
     end
   end
 
@@ -177,9 +202,9 @@ module tbl_axi_in_open (
         if (op_valid && (op_slot == w[1:0])) bu_open_q[w] <= 1'b1;
         else if (cl_valid && (cl_slot == w[1:0])) bu_open_q[w] <= 1'b0;
         if ((op_valid && (op_slot == w[1:0])) || (ap1_valid && (ap1_slot == w[1:0])) ||
-            (ap2_valid && (ap2_slot == w[1:0])) || !bu_open_q[w])
+            (ap2_valid && (ap2_slot == w[1:0])))
           bu_idle_q[w] <= 5'd0;
-        else if (bu_idle_q[w] != IDLE_CLOSE[4:0]) bu_idle_q[w] <= bu_idle_q[w] + 5'd1;
+        else bu_idle_q[w] <= id_next[w];
       end
     end
   end
