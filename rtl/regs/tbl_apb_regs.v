@@ -65,6 +65,7 @@ module tbl_apb_regs (
   reg [15:0] rg_init_quiet_q;
   reg [31:0] rg_cnt_q[0:NUM_CNT-1];
   reg [31:0] rg_rdata_q;
+  reg [31:0] rg_wbase_q;
   reg rg_err_q;
 
   // Ignore pprot, every access is treated alike
@@ -76,36 +77,112 @@ module tbl_apb_regs (
   wire [31:0] rg_wmask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   // Decode the address
-  wire rg_hit_id = (paddr == TBL_REG_ID);
-  wire rg_hit_ctrl = (paddr == TBL_REG_LINK_CTRL);
-  wire rg_hit_status = (paddr == TBL_REG_LINK_STATUS);
-  wire rg_hit_die = (paddr == TBL_REG_DIE_ID);
-  wire rg_hit_irq_st = (paddr == TBL_REG_IRQ_STATUS);
-  wire rg_hit_irq_en = (paddr == TBL_REG_IRQ_ENABLE);
-  wire rg_hit_vcw_lo = (paddr == TBL_REG_VC_WEIGHT_LO);
-  wire rg_hit_vcw_hi = (paddr == TBL_REG_VC_WEIGHT_HI);
-  wire rg_hit_portw = (paddr == TBL_REG_PORT_WEIGHT);
-  wire rg_hit_cap = (paddr[11:5] == TBL_REG_VC_CAP0[11:5]) && (paddr[1:0] == 2'b00);
-  wire rg_hit_limit = (paddr[11:4] == TBL_REG_CLASS_LIMIT0[11:4]) && (paddr[1:0] == 2'b00);
-  wire rg_hit_credit = (paddr == TBL_REG_CREDIT_CFG);
-  wire rg_hit_sync = (paddr == TBL_REG_SYNC_INTERVAL);
-  wire rg_hit_replay = (paddr == TBL_REG_REPLAY_TIMEOUT);
-  wire rg_hit_retry = (paddr == TBL_REG_RETRY_LIMIT);
-  wire rg_hit_quiet = (paddr == TBL_REG_INIT_QUIET);
-  wire rg_hit_cnt = (paddr[11:5] == TBL_REG_CNT_CRC[11:5]) && (paddr[4:2] < NUM_CNT[2:0]) &&
+  wire rg_dec_id = (paddr == TBL_REG_ID);
+  wire rg_dec_ctrl = (paddr == TBL_REG_LINK_CTRL);
+  wire rg_dec_status = (paddr == TBL_REG_LINK_STATUS);
+  wire rg_dec_die = (paddr == TBL_REG_DIE_ID);
+  wire rg_dec_irq_st = (paddr == TBL_REG_IRQ_STATUS);
+  wire rg_dec_irq_en = (paddr == TBL_REG_IRQ_ENABLE);
+  wire rg_dec_vcw_lo = (paddr == TBL_REG_VC_WEIGHT_LO);
+  wire rg_dec_vcw_hi = (paddr == TBL_REG_VC_WEIGHT_HI);
+  wire rg_dec_portw = (paddr == TBL_REG_PORT_WEIGHT);
+  wire rg_dec_cap = (paddr[11:5] == TBL_REG_VC_CAP0[11:5]) && (paddr[1:0] == 2'b00);
+  wire rg_dec_limit = (paddr[11:4] == TBL_REG_CLASS_LIMIT0[11:4]) && (paddr[1:0] == 2'b00);
+  wire rg_dec_credit = (paddr == TBL_REG_CREDIT_CFG);
+  wire rg_dec_sync = (paddr == TBL_REG_SYNC_INTERVAL);
+  wire rg_dec_replay = (paddr == TBL_REG_REPLAY_TIMEOUT);
+  wire rg_dec_retry = (paddr == TBL_REG_RETRY_LIMIT);
+  wire rg_dec_quiet = (paddr == TBL_REG_INIT_QUIET);
+  wire rg_dec_cnt = (paddr[11:5] == TBL_REG_CNT_CRC[11:5]) && (paddr[4:2] < NUM_CNT[2:0]) &&
       (paddr[1:0] == 2'b00);
-  wire [2:0] rg_cap_idx = paddr[4:2];
-  wire [1:0] rg_limit_idx = paddr[3:2];
-  wire [2:0] rg_cnt_idx = paddr[4:2];
+  wire [2:0] rg_dec_idx = paddr[4:2];
 
-  wire rg_mapped = rg_hit_id | rg_hit_ctrl | rg_hit_status | rg_hit_die | rg_hit_irq_st |
-      rg_hit_irq_en | rg_hit_vcw_lo | rg_hit_vcw_hi | rg_hit_portw | rg_hit_cap | rg_hit_limit |
-      rg_hit_credit | rg_hit_sync | rg_hit_replay | rg_hit_retry | rg_hit_quiet | rg_hit_cnt;
+  wire rg_mapped = rg_dec_id | rg_dec_ctrl | rg_dec_status | rg_dec_die | rg_dec_irq_st |
+      rg_dec_irq_en | rg_dec_vcw_lo | rg_dec_vcw_hi | rg_dec_portw | rg_dec_cap | rg_dec_limit |
+      rg_dec_credit | rg_dec_sync | rg_dec_replay | rg_dec_retry | rg_dec_quiet | rg_dec_cnt;
 
-  // Detect the access phase
-  wire rg_access = psel & penable & rg_ready_q;
-  wire rg_wr = rg_access & pwrite & rg_mapped;
+  // Detect the setup phase
   wire rg_setup = psel & ~penable;
+
+  // Register the write selects in the setup phase
+  // Writes in the access phase use only these flops, because the decode of paddr
+  // after its input delay leaves too little of the cycle for a counter clear.
+  reg [14:0] rg_sel_q;
+  reg [2:0] rg_idx_q;
+  reg rg_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_sel_q   <= 15'd0;
+      rg_idx_q   <= 3'd0;
+      rg_write_q <= 1'b0;
+    end else begin
+      rg_write_q <= rg_setup & pwrite & rg_mapped;
+      if (rg_setup) begin
+        rg_sel_q <= {
+          rg_dec_ctrl,
+          rg_dec_die,
+          rg_dec_irq_st,
+          rg_dec_irq_en,
+          rg_dec_vcw_lo,
+          rg_dec_vcw_hi,
+          rg_dec_portw,
+          rg_dec_cap,
+          rg_dec_limit,
+          rg_dec_credit,
+          rg_dec_sync,
+          rg_dec_replay,
+          rg_dec_retry,
+          rg_dec_quiet,
+          rg_dec_cnt
+        };
+        rg_idx_q <= rg_dec_idx;
+      end
+    end
+  end
+
+  // Split the write selects
+  wire rg_hit_ctrl;
+  wire rg_hit_die;
+  wire rg_hit_irq_st;
+  wire rg_hit_irq_en;
+  wire rg_hit_vcw_lo;
+  wire rg_hit_vcw_hi;
+  wire rg_hit_portw;
+  wire rg_hit_cap;
+  wire rg_hit_limit;
+  wire rg_hit_credit;
+  wire rg_hit_sync;
+  wire rg_hit_replay;
+  wire rg_hit_retry;
+  wire rg_hit_quiet;
+  wire rg_hit_cnt;
+  assign {
+    rg_hit_ctrl,
+    rg_hit_die,
+    rg_hit_irq_st,
+    rg_hit_irq_en,
+    rg_hit_vcw_lo,
+    rg_hit_vcw_hi,
+    rg_hit_portw,
+    rg_hit_cap,
+    rg_hit_limit,
+    rg_hit_credit,
+    rg_hit_sync,
+    rg_hit_replay,
+    rg_hit_retry,
+    rg_hit_quiet,
+    rg_hit_cnt
+  } = rg_sel_q;
+  wire [2:0] rg_cap_idx = rg_idx_q;
+  wire [1:0] rg_limit_idx = rg_idx_q[1:0];
+  wire [2:0] rg_cnt_idx = rg_idx_q;
+
+  // Write in the cycle after a write setup
+  // APB always follows a setup with its access phase, and pready is never low,
+  // so the write needs neither psel nor penable, whose fanout would be on the
+  // counter paths.
+  wire rg_wr = rg_write_q;
 
   // Read counters that exist
   reg [31:0] rg_cnt_rd;
@@ -113,7 +190,7 @@ module tbl_apb_regs (
   always @* begin
     rg_cnt_rd = 32'd0;
     for (n = 0; n < NUM_CNT; n = n + 1) begin
-      if (rg_cnt_idx == n[2:0]) rg_cnt_rd = rg_cnt_q[n];
+      if (rg_dec_idx == n[2:0]) rg_cnt_rd = rg_cnt_q[n];
     end
   end
 
@@ -122,43 +199,47 @@ module tbl_apb_regs (
   always @* begin
     rg_rmux = 32'd0;
     case (1'b1)
-      rg_hit_id: rg_rmux = TBL_ID_VALUE;
-      rg_hit_status: rg_rmux = {29'd0, st_failed, st_initializing, st_up};
-      rg_hit_die: rg_rmux = {24'd0, rg_die_id_q};
-      rg_hit_irq_st: rg_rmux = {{(32 - TBL_NUM_IRQ) {1'b0}}, rg_irq_status_q};
-      rg_hit_irq_en: rg_rmux = {{(32 - TBL_NUM_IRQ) {1'b0}}, rg_irq_enable_q};
-      rg_hit_vcw_lo: rg_rmux = rg_vc_weight_lo_q;
-      rg_hit_vcw_hi: rg_rmux = rg_vc_weight_hi_q;
-      rg_hit_portw: rg_rmux = rg_port_weight_q;
-      rg_hit_cap: rg_rmux = {19'd0, rg_vc_cap_q[rg_cap_idx]};
-      rg_hit_limit: rg_rmux = {23'd0, rg_class_limit_q[rg_limit_idx]};
-      rg_hit_credit: rg_rmux = {8'd0, rg_credit_timer_q, 8'd0, rg_credit_thresh_q};
-      rg_hit_sync: rg_rmux = {16'd0, rg_sync_interval_q};
-      rg_hit_replay: rg_rmux = {16'd0, rg_replay_timeout_q};
-      rg_hit_retry: rg_rmux = {24'd0, rg_retry_limit_q};
-      rg_hit_quiet: rg_rmux = {16'd0, rg_init_quiet_q};
-      rg_hit_cnt: rg_rmux = rg_cnt_rd;
+      rg_dec_id: rg_rmux = TBL_ID_VALUE;
+      rg_dec_status: rg_rmux = {29'd0, st_failed, st_initializing, st_up};
+      rg_dec_die: rg_rmux = {24'd0, rg_die_id_q};
+      rg_dec_irq_st: rg_rmux = {{(32 - TBL_NUM_IRQ) {1'b0}}, rg_irq_status_q};
+      rg_dec_irq_en: rg_rmux = {{(32 - TBL_NUM_IRQ) {1'b0}}, rg_irq_enable_q};
+      rg_dec_vcw_lo: rg_rmux = rg_vc_weight_lo_q;
+      rg_dec_vcw_hi: rg_rmux = rg_vc_weight_hi_q;
+      rg_dec_portw: rg_rmux = rg_port_weight_q;
+      rg_dec_cap: rg_rmux = {19'd0, rg_vc_cap_q[rg_dec_idx]};
+      rg_dec_limit: rg_rmux = {23'd0, rg_class_limit_q[rg_dec_idx[1:0]]};
+      rg_dec_credit: rg_rmux = {8'd0, rg_credit_timer_q, 8'd0, rg_credit_thresh_q};
+      rg_dec_sync: rg_rmux = {16'd0, rg_sync_interval_q};
+      rg_dec_replay: rg_rmux = {16'd0, rg_replay_timeout_q};
+      rg_dec_retry: rg_rmux = {24'd0, rg_retry_limit_q};
+      rg_dec_quiet: rg_rmux = {16'd0, rg_init_quiet_q};
+      rg_dec_cnt: rg_rmux = rg_cnt_rd;
       default: rg_rmux = 32'd0;
     endcase
   end
 
-  // Sample read data and decode error in the setup phase
+  // Sample read data, write base and error in the setup phase
+  // The write base is the old value of the addressed register for the byte merge.
+  // Only registers that change by writes alone use it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_ready_q <= 1'b0;
       rg_rdata_q <= 32'd0;
+      rg_wbase_q <= 32'd0;
       rg_err_q   <= 1'b0;
     end else begin
       rg_ready_q <= 1'b1;
       if (rg_setup) begin
         rg_rdata_q <= pwrite ? 32'd0 : rg_rmux;
+        rg_wbase_q <= rg_rmux;
         rg_err_q   <= ~rg_mapped;
       end
     end
   end
 
   // Merge write data under byte enables
-  wire [31:0] rg_wvalue = (rg_rmux & ~rg_wmask) | (pwdata & rg_wmask);
+  wire [31:0] rg_wvalue = (rg_wbase_q & ~rg_wmask) | (pwdata & rg_wmask);
 
   // Write configuration registers
   integer v;
