@@ -8,11 +8,13 @@ has a test or run that covers it. The second table holds the cases of a later
 review of the plan and the requirements, in which nothing was run. The third
 holds the review of four later changes to the architecture, and the fourth the
 review of the read queues and grouped read responses. The fifth holds the
-review of the planned move of the outbound tag state into two-port RAM, and the
-sixth the review of the changes drafted for two of the read queues' cases. The
-seventh holds the review of the room check of the read lists and the close and
-open rate. All were made from the documents and the requirements alone. Each says for each case whether the design
-has been changed.
+review of the planned move of the outbound tag state into two-port RAM, the
+sixth the review of the changes drafted for two of the read queues' cases, and
+the seventh the review of the room check of the read lists and the close and
+open rate. These were made from the documents and the requirements alone. The
+eighth holds the review of the drafted two-row source queue, and the ninth that
+of three packer changes, which worked cases in the packer's unit testbench as
+well. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -557,3 +559,101 @@ rate change is not built yet, so its cases have no test yet.
      - none
      - To be checked when the change is built.
      - not built
+
+Review of the two-row source queue
+----------------------------------
+
+The reviewed change is the drafted source queue that takes two rows per cycle
+and drains two staged rows of one source per cycle (``design.rst``, proposed
+changes). The review showed no fault. The change is not built, so none of the
+cases below has a test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A flush while the second of two staged rows is written and the first is
+       not. The written row's slot must be freed with the queue, and no
+       descriptor counted.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - S2
+     - A kept open message (``KEEP_OPEN_MSG``) across a flush with four staged
+       rows.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - S3
+     - A two-row write into a queue with two free slots, and a one-row write
+       into a queue with one free slot, which waits because ready needs room
+       for two rows. A queue of odd depth must not deadlock.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - S4
+     - A fetch of a row whose older neighbour is still staged. The descriptor
+       must not count until every older row is in the row store.
+     - none
+     - To be checked when the change is built.
+     - not built
+   * - S5
+     - Two descriptors counted in one cycle reach the arbiter's head, next and
+       second-next descriptors.
+     - none
+     - To be checked when the change is built.
+     - not built
+
+Review of three packer changes
+------------------------------
+
+The reviewed changes are a nine-tier candidate order, in which a class that one
+quantum does not lift keeps its ports in tier order, a second grant taken from
+a later tier when the first grant's tier has no other candidate, and a spare
+flit register behind the packer's output. The review showed no fault, and it
+ran weights of 1:1:2:4 over ports and over classes in the packer's unit
+testbench with messages of 1 to 19 slots (12.50 to 12.52, 25.00 to 25.03 and
+49.94 to 50.00%). The spare flit register was only read. All three changes were
+built, and then taken out again before they reached the released design,
+because with the nine-tier order ``lossy_timeout`` leaves seven reads of one
+port open 1,619 cycles after the link fails. The cause of that failure is not
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A second grant from a later tier lets a source be granted twice before
+       its own debit shows. Its debt is bounded by one quantum and two
+       messages of 19 slots, and the long-run share still follows its weight.
+     - none
+     - None needed.
+     - ``tx_packer`` (port weights), run by the review
+   * - P2
+     - A flush in the cycle in which a grant or a flit in the spare register is
+       held.
+     - none
+     - Not run. A ``tx_packer`` phase that flushes while both are held is
+       needed before the changes come back.
+     - not tested
+   * - P3
+     - Read requests, which take one slot on the link but are charged one slot
+       plus their response, make up half of the unit test's random messages.
+       The weight-4 port then gets 37 to 46% of the slots against 50%, with or
+       without the three changes.
+     - medium
+     - Not found yet. It may be the arbiter or the testbench, which gives each
+       source one message per cycle.
+     - not tested at the top level
