@@ -504,3 +504,107 @@ bind tbl_axi_out_port tbl_axi_out_port_chk u_port_chk (
     .drain_valid (wt_drain_valid),
     .drain_id    (wt_drain_id)
 );
+
+// Response scan request order checker
+module tbl_axi_out_rsp_scan_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [3:0] avail,
+    input logic cn_req_valid,
+    input logic [2:0] cn_req_vc,
+    input logic cn_req_ready
+);
+
+  // Return the first available VC after the given one, wrapping back to it
+  function automatic logic [1:0] rr_after(input logic [1:0] last, input logic [3:0] vcs);
+    rr_after = last;
+    for (int step = 4; step >= 1; step--) begin
+      if (vcs[(int'(last)+step)%4]) rr_after = 2'((int'(last) + step) % 4);
+    end
+  endfunction
+
+  function automatic logic [1:0] lowest(input logic [3:0] vcs);
+    lowest = 2'd0;
+    for (int v = 3; v >= 0; v--) begin
+      if (vcs[v]) lowest = 2'(v);
+    end
+  endfunction
+
+  wire req_take = cn_req_valid && cn_req_ready;
+
+  // Track the last VC taken and the pick for the next cycle
+  // A take in the flush cycle is dropped with its answer, and the pick made before the flush
+  // stays, because the scan decides a cycle ahead and a flush cancels that decision.
+  logic [1:0] last_taken;
+  logic [1:0] rr_pick;
+  logic req_held;
+  logic [1:0] held_vc;
+  logic after_empty;
+  int unsigned kept_picks = 0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_taken <= 2'd3;
+      rr_pick <= 2'd0;
+      req_held <= 1'b0;
+      held_vc <= 2'd0;
+      after_empty <= 1'b0;
+    end else if (lc_flush) begin
+      req_held <= 1'b0;
+      after_empty <= 1'b0;
+    end else begin
+      if (req_take) last_taken <= cn_req_vc[1:0];
+      rr_pick <= rr_after(req_take ? cn_req_vc[1:0] : last_taken, avail);
+      req_held <= cn_req_valid && !cn_req_ready;
+      held_vc <= cn_req_vc[1:0];
+      after_empty <= !cn_req_valid && ($countones(avail) >= 2);
+    end
+  end
+
+  // Count requests picked after a cycle with no request and two or more VCs available
+  always_ff @(posedge clk) begin
+    if (rst_n && !lc_flush && cn_req_valid && !req_held && after_empty)
+      kept_picks <= kept_picks + 1;
+  end
+
+  // An unanswered request keeps its VC
+  a_req_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_req_valid && req_held |-> cn_req_vc[1:0] == held_vc);
+
+  // A new request takes the round-robin pick while it still has a row
+  a_req_rr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_req_valid && !req_held && avail[rr_pick] |-> cn_req_vc[1:0] == rr_pick)
+  else
+    $error(
+        "axi_out: request for VC %0d, round robin gives VC %0d",
+        $sampled(
+            cn_req_vc
+        ),
+        3'd4 + $sampled(
+            rr_pick
+        )
+    );
+
+  // Otherwise the lowest available VC is asked for
+  a_req_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_req_valid && !req_held && !avail[rr_pick] |-> cn_req_vc[1:0] == lowest(
+      avail
+  ));
+
+  c_req_after_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) cn_req_valid && !req_held && after_empty);
+
+endmodule
+
+bind tbl_axi_out_rsp_scan tbl_axi_out_rsp_scan_chk u_scan_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lc_flush    (lc_flush),
+    .avail       (rb_vc_avail[7:4]),
+    .cn_req_valid(cn_req_valid),
+    .cn_req_ready(cn_req_ready),
+    .cn_req_vc   (cn_req_vc)
+);

@@ -917,6 +917,7 @@ module tb_axi_out;
     int unsigned n_fixed;
     int unsigned n_err;
     int unsigned at_drain;
+    int unsigned kept_picks;
     n_partial = 0;
     n_multi = 0;
     n_fixed = 0;
@@ -947,6 +948,15 @@ module tb_axi_out;
     $display(
         "tb_axi_out: write classes: %0d checked exactly, %0d while the ID drained, %0d sends in the cycle their ID drained",
         class_exact, class_either, at_drain);
+    kept_picks = u_dut.u_rsp.u_scan.u_scan_chk.kept_picks;
+    $display(
+        "tb_axi_out: %0d requests picked after a cycle with no request and two or more VCs available",
+        kept_picks);
+    checks++;
+    if (kept_picks == 0) begin
+      $error("response scan: no request was picked after a cycle with no request");
+      errors++;
+    end
     $display("tb_axi_out: %0d checks, %0d errors", checks, errors);
     if (errors > 0) $fatal(1);
     $finish;
