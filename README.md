@@ -130,6 +130,7 @@ link.
 | worst setup slack at 450 MHz, slow corner, before layout (`make synth`) | >= 0 ps | -120.4 ps |
 | setup slack, estimate after layout (`make synth`) | >= 0 ps | +109 ps |
 | registers, macros, area with macros (`make synth`) | | 335,518, 232, 595,828 um2 |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 10 of the 12 units laid out (25 listed) |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -201,9 +202,12 @@ them without failing.
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` has laid out only part of the units (see `syn/README.rst`), and
-  `tbl_replay` misses hold at the fast corner by 9.2 ps. The larger bridge
-  units and the receive buffer have not been laid out.
+- `make pnr` does not pass yet. Of the 12 units laid out, 10 pass (every net
+  routed, no DRC violation, no negative slack at either corner, and the routed
+  netlist proved equal to its RTL). `tbl_replay` misses hold at the fast
+  corner by 9.2 ps and `tbl_axi_in_req` misses setup at the slow corner by
+  55.0 ps. The receive buffer, the row store and the other bridge units have
+  not been laid out (`syn/README.rst`).
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
