@@ -80,10 +80,12 @@ The house tools and their versions are described in `tools/README.rst`.
 
 The endpoint testbench runs each test from an initial block of its own, which
 cut the generation of its Verilator model from 402 s to about 85 s of CPU; its
-compile still takes about 1,400 to 1,600 s of CPU. On 8 cores shared with other
-work (load average 60 at the start, 14 at the end), `make test` ran 109 tests in
-1,569 s wall and 6,368 s of CPU. The 2-core time of `.ci/run` has not been
-measured on this tree.
+compile still takes about 1,500 s of CPU. On 8 idle cores with an empty
+compiler cache, `.ci/run` on a clean clone took 1,929 s: `make test` (109
+tests, 9 of them listed known failures) 1,612 s wall and 8,517 s of CPU,
+`make formal` 45 s and `make mutants` 242 s. The 2-core time has not been
+measured on this tree. From the CPU time it should be about 80 to 90 minutes,
+within CI's two hours but not by a wide margin.
 
 ## Measured results
 
