@@ -1,10 +1,11 @@
 # Synthesis on the ASAP7 slow corner
 
-if {[llength $argv] != 5} {
-  puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS"
+if {[llength $argv] < 5} {
+  puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS \[NAME=VALUE ..\]"
   exit 2
 }
 lassign $argv top file_list sdc_file out_dir threads
+set parameters [lrange $argv 5 end]
 
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   puts stderr "synth: FLOW_HOME is not set"
@@ -68,6 +69,14 @@ foreach dir $include_dirs {
 # The grouping gives the area of each unit and leaves the cells as a flat
 # build makes them.
 set_keep_hierarchy -all -across
+foreach parameter $parameters {
+  if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $parameter]} {
+    puts stderr "synth: parameter $parameter is not NAME=VALUE"
+    exit 2
+  }
+  step "parameter $parameter"
+  read_rtl -parameter $parameter
+}
 read_rtl -top $top {*}$sources
 
 # Keep stored values in their own polarity for the equivalence check
