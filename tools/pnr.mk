@@ -26,31 +26,42 @@ pnr:
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) --units syn/pnr/units.txt
 
 # One unit: synthesis, the stock flow, timing per corner and equivalence
+# The unit's row gives its build, module, utilization and parameter values,
+# which go to synthesis and to the equivalence reference alike.
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
-	utilization=$$(awk -v u=$$unit '$$1 == u { print $$2 }' syn/pnr/units.txt); \
-	test -n "$$utilization" || { echo "pnr: $$unit is not in syn/pnr/units.txt"; exit 1; }; \
+	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
+	test -n "$$row" || { echo "pnr: $$unit is not in syn/pnr/units.txt"; exit 1; }; \
+	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; parameters="$$*"; \
+	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
+	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
-	echo "pnr: $$unit: synthesis"; \
-	$(SYNTH) tools/synth.tcl $$unit rtl/tbl_endpoint.f syn/tbl_endpoint.sdc $$out/syn \
-	  $(PNR_CORES) > $$out/synth.log 2>&1; \
+	echo "$$build $$module $$utilization $$parameters" > $$out/unit.txt; \
+	step() { now=$$(date +%s); \
+	  test -z "$$step_name" || echo "$$step_name $$((now - step_start))" >> $$out/times.txt; \
+	  step_name="$$1"; step_start=$$now; test -z "$$1" || echo "pnr: $$unit: $$1"; }; \
+	step_name=; step synthesis; \
+	$(SYNTH) tools/synth.tcl $$module rtl/$$build.f syn/$$build.sdc $$out/syn \
+	  $(PNR_CORES) $$parameters > $$out/synth.log 2>&1; \
 	flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$out/flow \
-	  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) PNR_ROOT=$(CURDIR) \
-	  PNR_UNIT=$$unit PNR_NETLIST=$$out/syn/$$unit.v PNR_UTILIZATION=$$utilization"; \
-	echo "pnr: $$unit: place and route"; \
+	  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) \
+	  PNR_MODULE=$$module PNR_NETLIST=$$out/syn/$$module.v \
+	  PNR_SDC=$(CURDIR)/syn/$$build.sdc PNR_UTILIZATION=$$utilization"; \
+	step "place and route"; \
 	$$flow > $$out/flow.log 2>&1; \
-	echo "pnr: $$unit: timing per corner"; \
+	step "timing per corner"; \
 	$$flow run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl > $$out/corners.log 2>&1; \
-	echo "pnr: $$unit: equivalence of the routed netlist"; \
-	$(SYNTH) ref --top $$unit -o $$out/eq/in/ref.v $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
-	  -f rtl/tbl_endpoint.f > $$out/eq/ref.log 2>&1; \
-	cp $$out/flow/results/asap7/$$unit/base/6_final.v $$out/eq/in/net.v; \
+	step "equivalence of the routed netlist"; \
+	$(SYNTH) ref --top $$module $$(for p in $$parameters; do echo "-G $$p"; done) \
+	  -o $$out/eq/in/ref.v $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
+	  -f rtl/$$build.f > $$out/eq/ref.log 2>&1; \
+	cp $$out/flow/results/asap7/$$module/base/6_final.v $$out/eq/in/net.v; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$$unit'"; \
-	  echo "verilog_design2_top: '$$unit'"; \
+	  echo "verilog_design1_top: '$$module'"; \
+	  echo "verilog_design2_top: '$$module'"; \
 	  echo "liberty_files: [$$(echo $(PNR_EQ_LIBS) | sed 's/ /, /g')]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
@@ -60,4 +71,6 @@ pnr-unit:
 	status=0; (cd $$out/eq && $(EQUIV) --config job.yaml > eq.log 2>&1) || status=$$?; \
 	if [ $$status = 0 ]; then echo "equivalence proved" > $$out/equivalence.txt; \
 	else echo "equivalence not proved, exit status $$status" > $$out/equivalence.txt; fi; \
-	cat $$out/equivalence.txt
+	step ""; \
+	cat $$out/equivalence.txt; \
+	echo "pnr: $$unit: seconds per step at $(PNR_CORES) cores:" $$(tr '\n' ',' < $$out/times.txt)
