@@ -1,15 +1,16 @@
 # Layout of one unit on ASAP7 with the stock flow
-# The unit, its netlist and its floorplan density come from the make target
-# that runs the flow (PNR_UNIT, PNR_NETLIST, PNR_UTILIZATION).
+# The module, its netlist, its constraints and its floorplan density come
+# from the make target that runs the flow (PNR_MODULE, PNR_NETLIST, PNR_SDC,
+# PNR_UTILIZATION).
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
-export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_MODULE)
+export DESIGN_NICKNAME = $(PNR_MODULE)
 
 # Synthesized netlist and constraints
 export VERILOG_FILES = $(PNR_NETLIST)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_ROOT)/syn/tbl_endpoint.sdc
+export SDC_FILE = $(PNR_SDC)
 
 # Floorplan
 export CORE_UTILIZATION = $(PNR_UTILIZATION)

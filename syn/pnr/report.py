@@ -36,8 +36,8 @@ def read_lines(path):
         raise Missing("%s: %s" % (path, error))
 
 
-def unit_row(folder, unit):
-    logs = os.path.join(folder, unit, "flow", "logs", "asap7", unit, "base")
+def unit_row(folder, unit, module):
+    logs = os.path.join(folder, unit, "flow", "logs", "asap7", module, "base")
     finish_path = os.path.join(logs, "6_report.json")
     route_path = os.path.join(logs, "5_2_route.json")
     finish = read_json(finish_path)
@@ -78,20 +78,27 @@ def unit_row(folder, unit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="folder of the unit layouts")
-    parser.add_argument("--units", required=True, help="list of units and their utilization")
+    parser.add_argument("--units", required=True, help="list of units, builds and modules")
+    parser.add_argument("names", nargs="*", help="report these units alone")
     args = parser.parse_args()
 
-    units = [line.split()[0] for line in read_lines(args.units) if not line.startswith("#")]
-    header = "%-22s %8s %6s %10s %6s %8s %8s %8s %8s %5s %8s %6s  %s" % (
+    rows = [line.split() for line in read_lines(args.units) if not line.startswith("#")]
+    modules = {row[0]: row[2] for row in rows}
+    units = args.names or [row[0] for row in rows]
+    for unit in units:
+        if unit not in modules:
+            print("report: %s is not in %s" % (unit, args.units))
+            return 1
+    header = "%-24s %8s %6s %10s %6s %8s %8s %8s %8s %5s %8s %6s  %s" % (
         "unit", "cells", "macros", "area um2", "util%", "setup WC", "hold WC", "setup BC",
         "hold BC", "DRC", "unrouted", "equiv", "result")
     print(header)
     failed = 0
     for unit in units:
         try:
-            row = unit_row(args.dir, unit)
+            row = unit_row(args.dir, unit, modules[unit])
         except Missing as error:
-            print("%-22s FAIL  %s" % (unit, error))
+            print("%-24s FAIL  %s" % (unit, error))
             failed += 1
             continue
         misses = []
@@ -106,7 +113,7 @@ def main():
         if not row["proved"]:
             misses.append("equivalence")
         failed += bool(misses)
-        print("%-22s %8d %6d %10.1f %6.1f %8.1f %8.1f %8.1f %8.1f %5d %8d %6s  %s" % (
+        print("%-24s %8d %6d %10.1f %6.1f %8.1f %8.1f %8.1f %8.1f %5d %8d %6s  %s" % (
             unit, row["cells"], row["macros"], row["area"], row["utilization"],
             row["setup WC"], row["hold WC"], row["setup BC"], row["hold BC"], row["drc"],
             row["unrouted"], "yes" if row["proved"] else "no",
