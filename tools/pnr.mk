@@ -14,6 +14,10 @@ PNR_EQ_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.
 PNR_MACRO_LIBS = $(addprefix $(PNR_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib \
   fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 
+# The flow's make is named through a variable of its own, so that make -n
+# prints the unit recipe rather than running it
+PNR_FLOW_MAKE := $(MAKE)
+
 .PHONY: pnr pnr-unit
 
 # Lay out every unit of syn/pnr/units.txt, then check the reports
@@ -43,7 +47,7 @@ pnr-unit:
 	step_name=; step synthesis; \
 	$(SYNTH) tools/synth.tcl $$module rtl/$$build.f syn/$$build.sdc $$out/syn \
 	  $(PNR_CORES) $$parameters > $$out/synth.log 2>&1; \
-	flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	flow="$(PNR_FLOW_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$out/flow \
 	  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) \
 	  PNR_MODULE=$$module PNR_NETLIST=$$out/syn/$$module.v \
