@@ -26,8 +26,9 @@ Every port is synchronous to the rising edge of ``clk``. ``rst_n`` is
 asynchronous on assertion and must be released synchronously to ``clk``. While
 ``rst_n`` is low, every ready and valid output of the block is low, so no port
 accepts or offers a transfer. In the first cycle after ``rst_n`` rises, every
-AXI, APB and stream port accepts its first transfer. Requests taken before the
-link is up are held until it is up.
+AXI subordinate port accepts its first transfer and an APB access can start.
+``pready`` and ``sw_tx_ready`` are high from the second cycle. Requests taken
+before the link is up are held until it is up.
 
 A reset of one instance while its peer runs is seen by the peer as a peer reset
 (see `Link initialization`_). Reset values of the registers are given in the
@@ -86,7 +87,11 @@ AXI4 manager port to local HBM
 The manager port carries the peer's requests to local memory. Every burst is
 INCR with ``axsize`` = 7 (128 bytes per beat), starts at the 16-byte aligned
 address of its first data slot, is at most 256 bytes long and never leaves one
-aligned 256-byte block, so it never crosses a 4 KB boundary.
+aligned 256-byte block, so it never crosses a 4 KB boundary. Transactions are
+presented one at a time. The next is presented only once HBM has taken the
+address and every data beat of the one before, so while ``m_axi_awready`` or
+``m_axi_wready`` is held low no read is issued, and while ``m_axi_arready`` is
+held low no write.
 
 =================  =====  ======  ==================================================
 Signal             Dir    Width   Meaning
@@ -131,13 +136,14 @@ Signal       Dir    Width  Meaning
 ``psel``     in     1      select
 ``penable``  in     1      access phase
 ``pwrite``   in     1      write
-``paddr``    in     12     byte address, bits [1:0] ignored
+``paddr``    in     12     byte address, 4-byte aligned
 ``pwdata``   in     32     write data
 ``pstrb``    in     4      byte lanes written
 ``pprot``    in     3      ignored
 ``prdata``   out    32     read data
-``pready``   out    1      always high out of reset, so there are no wait states
-``pslverr``  out    1      error on an unmapped address
+``pready``   out    1      high from the second cycle after reset, so there are no
+                           wait states
+``pslverr``  out    1      error on an unmapped or unaligned address
 ``irq``      out    1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
 ===========  =====  =====  ======================================================
 
@@ -557,8 +563,9 @@ Registers
 ---------
 
 All registers are 32 bits wide. Unused bits read as zero. A write to a read-only
-register is ignored. An access to an address not in this table completes with
-``pslverr`` and reads as zero.
+register is ignored. An access to an address not in this table, or with
+``paddr[1:0]`` not zero, completes with ``pslverr``, reads as zero and writes
+nothing.
 
 =========  ==================  ======  ===========  =================================================
 Address    Name                Access  Reset        Fields
