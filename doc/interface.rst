@@ -199,6 +199,9 @@ The link takes a message only once it has all of its beats, and arbitrates
 across the VCs with the VC weights. A stream whose ready is held low stops only
 its own VC, and only once that VC holds its cap of the shared pool.
 
+The arbitration charges each message its slots, and a read request its response
+size (one slot plus the response's data slots).
+
 A message counts as taken by the link when its last beat is taken. When the
 link flushes (after a peer reset, a link failure or a restart), the messages
 taken before the flush may be lost. A message whose first beats were taken
@@ -338,9 +341,11 @@ Pools and credits
 
 The receive buffer has 1,024 rows of eight slots. Each VC has a reserved pool of
 64 slots, and all VCs share a pool of 7,552 slots. The sender keeps, for every
-(VC, pool) pair, a consumed count C and a returned count R, both modulo 8,192.
-The credits available in a pair are its size minus ``(C - R) mod 8192``, where
-the size comes from the peer's init flit.
+(VC, pool) pair, a consumed count C and a returned count R, both modulo 8,192,
+and ``(C - R) mod 8192`` is the pair's slots in use. The credits of a VC's
+reserved pool are its size less its slots in use. The shared pool is counted
+once for all VCs, and its credits are its size less the shared slots in use of
+every VC together. The sizes come from the peer's init flit.
 
 A message is sent only when one pool holds credits for all its slots. The
 sender takes the VC's reserved pool if it covers the message, or else the shared
@@ -354,22 +359,26 @@ Credit return
 ~~~~~~~~~~~~~
 
 The receiver counts, per pair, the slots freed by its consumers (F) and the
-slots it has reported (P). Pending slots are reported as deltas in the credit
-fields of data and idle flits. A pair becomes due when its pending count reaches
-the threshold of ``CREDIT_CFG``, or when it has been pending for the timer of
-``CREDIT_CFG``. The two due pairs that have waited longest go into slot 0. When
-more than four pairs are due, more than the slot 0 of the next two flits can
-carry, a credit flit carries every pending pair.
+slots it has reported (P). A message's slots count as freed once its consumer
+has passed it on. In the switch build that is when its last beat is loaded into
+the ``sw_rx`` output register, up to one beat before the stream takes it.
+Pending slots are reported as deltas in the credit fields of data and idle
+flits. A pair becomes due when its pending count reaches the threshold of
+``CREDIT_CFG``, or when it has been pending for the timer of ``CREDIT_CFG``. The
+two due pairs that have waited longest go into slot 0. When more than four pairs
+are due, more than the slot 0 of the next two flits can carry, a credit flit
+carries every pending pair.
 
 Every ``SYNC_INTERVAL`` flits the receiver sends a sync flit with every F, and
 sets every P to F when it builds it. The sender applies credit information in
-flit order from every flit with a good CRC, whatever its sequence number. A delta
-adds to R. A sync value S replaces R only when ``(S - R) mod 8192 <= (C - R) mod
-8192``. Otherwise the sync value is counted in the sync error counter and
-ignored. A delta lost with a corrupted flit is therefore restored by the next
-good sync, and a lost sync by the one after. At the moment a sync is applied
-with no update in flight, the sender's view of each pair equals the receiver's
-free space exactly.
+flit order from every flit with a good CRC, whatever its sequence number. A
+delta adds to R. A sync value S replaces R only when
+``(S - R) mod 8192 <= (C - R) mod 8192``. Otherwise that value is ignored, while
+the other values of the flit are judged on their own, and ``CNT_SYNC`` counts
+one for the flit however many of its values were ignored. A delta lost with a
+corrupted flit is therefore restored by the next good sync, and a lost sync by
+the one after. At the moment a sync is applied with no update in flight, the
+sender's view of each pair equals the receiver's free space exactly.
 
 Link protocol
 -------------
