@@ -408,6 +408,9 @@ flits wait until the replay is done. A replayed flit keeps its sequence number
 and payload, and gets a freshly built slot 0 (ack, NAK and credit fields) and
 CRC. A NAK or timeout during a replay starts it again from the oldest kept flit.
 ``RETRY_LIMIT`` consecutive timeouts without progress declare the link failed.
+The timeout that reaches the limit is counted in ``CNT_TIMEOUT`` but starts no
+replay, so of those ``RETRY_LIMIT`` timeouts only the first ``RETRY_LIMIT - 1``
+start one.
 
 Order of flits
 ~~~~~~~~~~~~~~
@@ -422,17 +425,18 @@ Link initialization
 After reset, a link failure, a software restart (``LINK_CTRL``) or a peer reset,
 a side initializes. It discards its kept flits, empties its receive buffer, sets
 every sequence number, ack and credit counter to zero, and then waits
-``INIT_QUIET`` cycles, in which it ignores every flit it receives. This quiet
-period must be longer than the round trip of the channel plus the peer's
-reaction to the first init (about 2L + 10 cycles for a latency of L cycles each
-way), so that nothing sent by the peer before it saw this side's init can be
-taken as part of the new session. The reset value, 1,024 cycles, covers channels
-of up to 500 cycles each way.
+``INIT_QUIET`` cycles, in which it ignores every flit it receives (a flit with a
+bad CRC is still counted in ``CNT_CRC``). This quiet period must be longer than
+the round trip of the channel plus the peer's reaction to the first init (about
+2L + 10 cycles for a latency of L cycles each way), so that nothing sent by the
+peer before it saw this side's init can be taken as part of the new session. The
+reset value, 1,024 cycles, covers channels of up to 500 cycles each way.
 
 From the start of initialization a side sends init flits with init-ack clear.
 After the quiet period, once it receives the peer's init flit, it sends init
 flits with init-ack set. It becomes up when it receives an init flit with
-init-ack set, or any good flit with the link-up bit set. From then on the
+init-ack set, or any good flit with the link-up bit set. That flit is also taken
+as received, so a data flit with sequence 0 is accepted. From then on the
 sender's credits are the sizes in the peer's init flit.
 
 A side that is still initializing takes further init flits from the peer
