@@ -475,8 +475,13 @@ Reads
 Each read piece takes one of the port's 256 read tags, and the tag owns a
 256-byte slot of the port's read-data buffer. Read response data is moved into
 that slot at link rate whatever ``s_axi_rready`` does, so a port that holds
-``RREADY`` low stops only its own new reads. A port has at most 256 read pieces
-outstanding and then holds ``ARREADY`` low.
+``RREADY`` low stops only its own new reads. A tag is free again once the last
+beat of its piece has left the slot for the port's R output stage, which holds
+four beats, so a tag can be reused before ``RREADY`` takes its beats. A port has
+at most 256 read pieces outstanding. With every tag in use it still takes read
+bursts until two split pieces wait for tags and one more burst waits to be
+split, and then holds ``ARREADY`` low, so it takes at most three bursts beyond
+its tags.
 
 Writes
 ~~~~~~
@@ -484,8 +489,10 @@ Writes
 Each write piece takes one of the port's 1,024 write tags. A burst's B
 response is returned once every piece has been answered and every earlier
 burst of its ID has had its B response, with the worst status of its pieces
-(the largest 2-bit code). A port has at most 1,024 write pieces outstanding and
-then stops taking write data.
+(the largest 2-bit code). A port has at most 1,024 write pieces outstanding.
+With every tag in use it still takes the data of two more pieces, which wait in
+its piece buffers, and two further beats, and then holds ``WREADY`` low. It
+takes write addresses until two bursts wait behind the one being split.
 
 Ordering and outcomes
 ~~~~~~~~~~~~~~~~~~~~~
