@@ -593,6 +593,8 @@ Address    Name                Access  Reset        Fields
 0x000      ID                  RO      0x54424C01   block identifier
 0x004      LINK_CTRL           W       0            bit 0: write 1 to restart the link (reads 0)
 0x008      LINK_STATUS         RO      0x2          bit 0 up, bit 1 initializing, bit 2 failed
+                                                    (set when the retry limit fails the link,
+                                                    cleared when the link is up again)
 0x00C      DIE_ID              RW      0            [7:0] this die's ID
 0x010      IRQ_STATUS          W1C     0            one bit per interrupt source
 0x014      IRQ_ENABLE          RW      0            one bit per interrupt source
@@ -610,8 +612,10 @@ Address    Name                Access  Reset        Fields
 0x104      CNT_SEQ             RC      0            data flits dropped at a sequence gap
 0x108      CNT_REPLAY          RC      0            replays started
 0x10C      CNT_TIMEOUT         RC      0            replay timeouts
-0x110      CNT_SYNC            RC      0            sync values ignored by the accept rule
-0x114      CNT_PROTOCOL        RC      0            malformed messages and pool overflows
+0x110      CNT_SYNC            RC      0            sync flits with a value ignored by the accept
+                                                    rule
+0x114      CNT_PROTOCOL        RC      0            malformed messages, and received flit beats
+                                                    whose slots leave a pool over its size
 =========  ==================  ======  ===========  =================================================
 
 Counters are 32 bits and saturate. Any write to a counter clears it, whatever
