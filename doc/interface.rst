@@ -573,11 +573,12 @@ burst are sent together, up to eight in one row of the response source, and
 leave on the link as one-slot messages like any other.
 
 Write data may be presented on the W channel before or with its AW, as AXI4
-allows. A response message that arrives on a request VC is dropped and its
-slots are freed. On a peer reset or link failure, queued requests and open
-bursts are dropped, except a burst whose address or first data beat is already
-valid on the HBM port, which completes both channels. The responses of every transaction issued before that point are
-taken from HBM and dropped.
+allows. A response message that arrives on a request VC is dropped and its slots
+are freed. On a peer reset, a link failure or a restart by ``LINK_CTRL``, queued
+requests and open bursts are dropped, except a burst whose address or first data
+beat is already valid on the HBM port, which completes both channels. The
+responses of every transaction issued before that point are taken from HBM and
+dropped.
 
 Registers
 ---------
@@ -663,18 +664,23 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                 side initializes again                           end as given below the table; HBM
                                                                                  responses of earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
-pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
+pool overflow                   message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
 malformed header or slot kinds  receiver resynchronizes at the next header       ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
 
-At a link failure or a peer reset, a piece whose response has reached the
-receive buffer before the flush is returned with its data and status, and every
-other outstanding piece ends with SLVERR. AXI order per ID is kept, and while you
-hold ``RREADY`` and ``BREADY`` high, every transaction outstanding at the flush
-ends within 1,024 cycles plus one cycle for each R beat the port returns after
-the flush.
+At a link failure, a peer reset or a restart by ``LINK_CTRL``, every piece that
+its port has already sent (every piece holding a tag) ends. A piece whose
+response has been moved into the port before the flush (its data into the
+read-data buffer, or a write's status into the write tracker) is returned with
+its data and status, and every other one ends with SLVERR. An R beat with SLVERR
+or DECERR carries zero data. AXI order per ID is kept, and while you hold
+``RREADY`` and ``BREADY`` high, every transaction whose pieces had all been sent
+at the flush ends within 1,024 cycles plus one cycle for each R beat the port
+returns after the flush.
 
-After a peer reset or a link failure, requests taken at the AXI ports are held
-until the link is up again and are then sent in the new session.
+The pieces that their port has not yet sent at the flush are held there, with
+the requests taken while the link is down, and are sent in the new session once
+the link is up again. Their transactions then end as any other of that session,
+so the bound above does not apply to them.
