@@ -24,10 +24,14 @@ CRC-32 and go-back-N replay. It runs on one clock at 450 MHz.
 - Four AXI4 512-bit subordinate ports with 256 read tags each, each tag owning a
   256-byte read-data slot, 1,024 write tags per port, bursts split at 256-byte
   boundaries, INCR, WRAP and narrow transfers. AXI order per ID is restored at
-  the responses, so a request never waits for another ID or class, and a write
-  whose ID has writes outstanding travels on their class so that one ID's writes
-  reach the remote memory in order. The tag fields, next-tag links and write-tag
-  free lists are kept in two-port register files (`tbl_ram_2p`).
+  the responses, so a response waits only for the earlier requests of its own
+  ID, and a write whose ID has writes outstanding travels on their class so that
+  one ID's writes reach the remote memory in order. A class that the far side
+  stops taking stops a port only once that class's requests fill the port's
+  queue to the link. The port then takes no further AW, W or AR, because
+  requests leave an AXI channel in order, while ports without requests of that
+  class go on. The tag fields, next-tag links and write-tag free lists are kept
+  in two-port register files (`tbl_ram_2p`).
 - One AXI4 1,024-bit manager port to local HBM with 256 transactions
   outstanding, per-class limits, and a response staging buffer reserved at
   issue, of which one class holds at most 192 rows. Requests are merged per
