@@ -26,8 +26,9 @@ Every port is synchronous to the rising edge of ``clk``. ``rst_n`` is
 asynchronous on assertion and must be released synchronously to ``clk``. While
 ``rst_n`` is low, every ready and valid output of the block is low, so no port
 accepts or offers a transfer. In the first cycle after ``rst_n`` rises, every
-AXI, APB and stream port accepts its first transfer. Requests taken before the
-link is up are held until it is up.
+AXI subordinate port accepts its first transfer and an APB access can start.
+``pready`` and ``sw_tx_ready`` are high from the second cycle. Requests taken
+before the link is up are held until it is up.
 
 A reset of one instance while its peer runs is seen by the peer as a peer reset
 (see `Link initialization`_). Reset values of the registers are given in the
@@ -86,7 +87,11 @@ AXI4 manager port to local HBM
 The manager port carries the peer's requests to local memory. Every burst is
 INCR with ``axsize`` = 7 (128 bytes per beat), starts at the 16-byte aligned
 address of its first data slot, is at most 256 bytes long and never leaves one
-aligned 256-byte block, so it never crosses a 4 KB boundary.
+aligned 256-byte block, so it never crosses a 4 KB boundary. Transactions are
+presented one at a time. The next is presented only once HBM has taken the
+address and every data beat of the one before, so while ``m_axi_awready`` or
+``m_axi_wready`` is held low no read is issued, and while ``m_axi_arready`` is
+held low no write.
 
 =================  =====  ======  ==================================================
 Signal             Dir    Width   Meaning
@@ -131,13 +136,14 @@ Signal       Dir    Width  Meaning
 ``psel``     in     1      select
 ``penable``  in     1      access phase
 ``pwrite``   in     1      write
-``paddr``    in     12     byte address, bits [1:0] ignored
+``paddr``    in     12     byte address, 4-byte aligned
 ``pwdata``   in     32     write data
 ``pstrb``    in     4      byte lanes written
 ``pprot``    in     3      ignored
 ``prdata``   out    32     read data
-``pready``   out    1      always high out of reset, so there are no wait states
-``pslverr``  out    1      error on an unmapped address
+``pready``   out    1      high from the second cycle after reset, so there are no
+                           wait states
+``pslverr``  out    1      error on an unmapped or unaligned address
 ``irq``      out    1      level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
 ===========  =====  =====  ======================================================
 
@@ -192,6 +198,9 @@ Signal              Dir    Width     Meaning
 The link takes a message only once it has all of its beats, and arbitrates
 across the VCs with the VC weights. A stream whose ready is held low stops only
 its own VC, and only once that VC holds its cap of the shared pool.
+
+The arbitration charges each message its slots, and a read request its response
+size (one slot plus the response's data slots).
 
 A message counts as taken by the link when its last beat is taken. When the
 link flushes (after a peer reset, a link failure or a restart), the messages
@@ -332,9 +341,11 @@ Pools and credits
 
 The receive buffer has 1,024 rows of eight slots. Each VC has a reserved pool of
 64 slots, and all VCs share a pool of 7,552 slots. The sender keeps, for every
-(VC, pool) pair, a consumed count C and a returned count R, both modulo 8,192.
-The credits available in a pair are its size minus ``(C - R) mod 8192``, where
-the size comes from the peer's init flit.
+(VC, pool) pair, a consumed count C and a returned count R, both modulo 8,192,
+and ``(C - R) mod 8192`` is the pair's slots in use. The credits of a VC's
+reserved pool are its size less its slots in use. The shared pool is counted
+once for all VCs, and its credits are its size less the shared slots in use of
+every VC together. The sizes come from the peer's init flit.
 
 A message is sent only when one pool holds credits for all its slots. The
 sender takes the VC's reserved pool if it covers the message, or else the shared
@@ -348,22 +359,26 @@ Credit return
 ~~~~~~~~~~~~~
 
 The receiver counts, per pair, the slots freed by its consumers (F) and the
-slots it has reported (P). Pending slots are reported as deltas in the credit
-fields of data and idle flits. A pair becomes due when its pending count reaches
-the threshold of ``CREDIT_CFG``, or when it has been pending for the timer of
-``CREDIT_CFG``. The two due pairs that have waited longest go into slot 0. When
-more than four pairs are due, more than the slot 0 of the next two flits can
-carry, a credit flit carries every pending pair.
+slots it has reported (P). A message's slots count as freed once its consumer
+has passed it on. In the switch build that is when its last beat is loaded into
+the ``sw_rx`` output register, up to one beat before the stream takes it.
+Pending slots are reported as deltas in the credit fields of data and idle
+flits. A pair becomes due when its pending count reaches the threshold of
+``CREDIT_CFG``, or when it has been pending for the timer of ``CREDIT_CFG``. The
+two due pairs that have waited longest go into slot 0. When more than four pairs
+are due, more than the slot 0 of the next two flits can carry, a credit flit
+carries every pending pair.
 
 Every ``SYNC_INTERVAL`` flits the receiver sends a sync flit with every F, and
 sets every P to F when it builds it. The sender applies credit information in
-flit order from every flit with a good CRC, whatever its sequence number. A delta
-adds to R. A sync value S replaces R only when ``(S - R) mod 8192 <= (C - R) mod
-8192``. Otherwise the sync value is counted in the sync error counter and
-ignored. A delta lost with a corrupted flit is therefore restored by the next
-good sync, and a lost sync by the one after. At the moment a sync is applied
-with no update in flight, the sender's view of each pair equals the receiver's
-free space exactly.
+flit order from every flit with a good CRC, whatever its sequence number. A
+delta adds to R. A sync value S replaces R only when
+``(S - R) mod 8192 <= (C - R) mod 8192``. Otherwise that value is ignored, while
+the other values of the flit are judged on their own, and ``CNT_SYNC`` counts
+one for the flit however many of its values were ignored. A delta lost with a
+corrupted flit is therefore restored by the next good sync, and a lost sync by
+the one after. At the moment a sync is applied with no update in flight, the
+sender's view of each pair equals the receiver's free space exactly.
 
 Link protocol
 -------------
@@ -393,6 +408,9 @@ flits wait until the replay is done. A replayed flit keeps its sequence number
 and payload, and gets a freshly built slot 0 (ack, NAK and credit fields) and
 CRC. A NAK or timeout during a replay starts it again from the oldest kept flit.
 ``RETRY_LIMIT`` consecutive timeouts without progress declare the link failed.
+The timeout that reaches the limit is counted in ``CNT_TIMEOUT`` but starts no
+replay, so of those ``RETRY_LIMIT`` timeouts only the first ``RETRY_LIMIT - 1``
+start one.
 
 Order of flits
 ~~~~~~~~~~~~~~
@@ -407,17 +425,18 @@ Link initialization
 After reset, a link failure, a software restart (``LINK_CTRL``) or a peer reset,
 a side initializes. It discards its kept flits, empties its receive buffer, sets
 every sequence number, ack and credit counter to zero, and then waits
-``INIT_QUIET`` cycles, in which it ignores every flit it receives. This quiet
-period must be longer than the round trip of the channel plus the peer's
-reaction to the first init (about 2L + 10 cycles for a latency of L cycles each
-way), so that nothing sent by the peer before it saw this side's init can be
-taken as part of the new session. The reset value, 1,024 cycles, covers channels
-of up to 500 cycles each way.
+``INIT_QUIET`` cycles, in which it ignores every flit it receives (a flit with a
+bad CRC is still counted in ``CNT_CRC``). This quiet period must be longer than
+the round trip of the channel plus the peer's reaction to the first init (about
+2L + 10 cycles for a latency of L cycles each way), so that nothing sent by the
+peer before it saw this side's init can be taken as part of the new session. The
+reset value, 1,024 cycles, covers channels of up to 500 cycles each way.
 
 From the start of initialization a side sends init flits with init-ack clear.
 After the quiet period, once it receives the peer's init flit, it sends init
 flits with init-ack set. It becomes up when it receives an init flit with
-init-ack set, or any good flit with the link-up bit set. From then on the
+init-ack set, or any good flit with the link-up bit set. That flit is also taken
+as received, so a data flit with sequence 0 is accepted. From then on the
 sender's credits are the sizes in the peer's init flit.
 
 A side that is still initializing takes further init flits from the peer
@@ -456,8 +475,13 @@ Reads
 Each read piece takes one of the port's 256 read tags, and the tag owns a
 256-byte slot of the port's read-data buffer. Read response data is moved into
 that slot at link rate whatever ``s_axi_rready`` does, so a port that holds
-``RREADY`` low stops only its own new reads. A port has at most 256 read pieces
-outstanding and then holds ``ARREADY`` low.
+``RREADY`` low stops only its own new reads. A tag is free again once the last
+beat of its piece has left the slot for the port's R output stage, which holds
+four beats, so a tag can be reused before ``RREADY`` takes its beats. A port has
+at most 256 read pieces outstanding. With every tag in use it still takes read
+bursts until two split pieces wait for tags and one more burst waits to be
+split, and then holds ``ARREADY`` low, so it takes at most three bursts beyond
+its tags.
 
 Writes
 ~~~~~~
@@ -465,8 +489,10 @@ Writes
 Each write piece takes one of the port's 1,024 write tags. A burst's B
 response is returned once every piece has been answered and every earlier
 burst of its ID has had its B response, with the worst status of its pieces
-(the largest 2-bit code). A port has at most 1,024 write pieces outstanding and
-then stops taking write data.
+(the largest 2-bit code). A port has at most 1,024 write pieces outstanding.
+With every tag in use it still takes the data of two more pieces, which wait in
+its piece buffers, and two further beats, and then holds ``WREADY`` low. It
+takes write addresses until two bursts wait behind the one being split.
 
 Ordering and outcomes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -547,18 +573,20 @@ burst are sent together, up to eight in one row of the response source, and
 leave on the link as one-slot messages like any other.
 
 Write data may be presented on the W channel before or with its AW, as AXI4
-allows. A response message that arrives on a request VC is dropped and its
-slots are freed. On a peer reset or link failure, queued requests and open
-bursts are dropped, except a burst whose address or first data beat is already
-valid on the HBM port, which completes both channels. The responses of every transaction issued before that point are
-taken from HBM and dropped.
+allows. A response message that arrives on a request VC is dropped and its slots
+are freed. On a peer reset, a link failure or a restart by ``LINK_CTRL``, queued
+requests and open bursts are dropped, except a burst whose address or first data
+beat is already valid on the HBM port, which completes both channels. The
+responses of every transaction issued before that point are taken from HBM and
+dropped.
 
 Registers
 ---------
 
 All registers are 32 bits wide. Unused bits read as zero. A write to a read-only
-register is ignored. An access to an address not in this table completes with
-``pslverr`` and reads as zero.
+register is ignored. An access to an address not in this table, or with
+``paddr[1:0]`` not zero, completes with ``pslverr``, reads as zero and writes
+nothing.
 
 =========  ==================  ======  ===========  =================================================
 Address    Name                Access  Reset        Fields
@@ -566,6 +594,8 @@ Address    Name                Access  Reset        Fields
 0x000      ID                  RO      0x54424C01   block identifier
 0x004      LINK_CTRL           W       0            bit 0: write 1 to restart the link (reads 0)
 0x008      LINK_STATUS         RO      0x2          bit 0 up, bit 1 initializing, bit 2 failed
+                                                    (set when the retry limit fails the link,
+                                                    cleared when the link is up again)
 0x00C      DIE_ID              RW      0            [7:0] this die's ID
 0x010      IRQ_STATUS          W1C     0            one bit per interrupt source
 0x014      IRQ_ENABLE          RW      0            one bit per interrupt source
@@ -583,8 +613,10 @@ Address    Name                Access  Reset        Fields
 0x104      CNT_SEQ             RC      0            data flits dropped at a sequence gap
 0x108      CNT_REPLAY          RC      0            replays started
 0x10C      CNT_TIMEOUT         RC      0            replay timeouts
-0x110      CNT_SYNC            RC      0            sync values ignored by the accept rule
-0x114      CNT_PROTOCOL        RC      0            malformed messages and pool overflows
+0x110      CNT_SYNC            RC      0            sync flits with a value ignored by the accept
+                                                    rule
+0x114      CNT_PROTOCOL        RC      0            malformed messages, and received flit beats
+                                                    whose slots leave a pool over its size
 =========  ==================  ======  ===========  =================================================
 
 Counters are 32 bits and saturate. Any write to a counter clears it, whatever
@@ -632,18 +664,23 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                 side initializes again                           end as given below the table; HBM
                                                                                  responses of earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
-pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
+pool overflow                   message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
 malformed header or slot kinds  receiver resynchronizes at the next header       ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
 
-At a link failure or a peer reset, a piece whose response has reached the
-receive buffer before the flush is returned with its data and status, and every
-other outstanding piece ends with SLVERR. AXI order per ID is kept, and while you
-hold ``RREADY`` and ``BREADY`` high, every transaction outstanding at the flush
-ends within 1,024 cycles plus one cycle for each R beat the port returns after
-the flush.
+At a link failure, a peer reset or a restart by ``LINK_CTRL``, every piece that
+its port has already sent (every piece holding a tag) ends. A piece whose
+response has been moved into the port before the flush (its data into the
+read-data buffer, or a write's status into the write tracker) is returned with
+its data and status, and every other one ends with SLVERR. An R beat with SLVERR
+or DECERR carries zero data. AXI order per ID is kept, and while you hold
+``RREADY`` and ``BREADY`` high, every transaction whose pieces had all been sent
+at the flush ends within 1,024 cycles plus one cycle for each R beat the port
+returns after the flush.
 
-After a peer reset or a link failure, requests taken at the AXI ports are held
-until the link is up again and are then sent in the new session.
+The pieces that their port has not yet sent at the flush are held there, with
+the requests taken while the link is down, and are sent in the new session once
+the link is up again. Their transactions then end as any other of that session,
+so the bound above does not apply to them.
