@@ -14,7 +14,10 @@ the seventh the review of the room check of the read lists and the close and
 open rate. These were made from the documents and the requirements alone. The
 eighth holds the review of the drafted two-row source queue, and the ninth that
 of three packer changes, which worked cases in the packer's unit testbench as
-well. Each says for each case whether the design has been changed.
+well. The tenth holds the review of a new refill rule for the transmit arbiter
+and of whole-message framing in the receive path, worked from the documents
+and the drafted changes, with the arbiter's cases also run in a cycle model of
+the drafted rule. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -657,3 +660,127 @@ found.
      - Not found yet. It may be the arbiter or the testbench, which gives each
        source one message per cycle.
      - not tested at the top level
+
+Review of the arbiter refill and the receive framing
+----------------------------------------------------
+
+The reviewed changes are a new refill rule for the transmit arbiter, with a
+weight of 0 taken as 1 and a second grant from any tier while the grant lead
+runs short, and whole-message framing in the receive path, which shows a
+message to its consumer only once it is whole, drops a malformed message or one
+that finds no room whole, and credits its slots. The cases below were worked
+from the documents and the drafted changes. The arbiter's cases were also run
+in a cycle model of the drafted rule, which is not the RTL and is not kept in
+the repository. Of the arbiter change only the weight of 0 taken as 1 was
+built, because the new refill and second grant, with the fixes of W1 and W2,
+failed weighted cases of the packer's existing unit test in the endpoint
+configuration. W1 and W2 therefore apply to a rule that is not in the design,
+and the second grant of the design is still taken from the first grant's tier
+only. The receive framing change was built with the fixes given in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - VC weights 100, 200, 50 and 25, each VC kept full with 5-slot
+       messages, one a cycle. Once VC 1 is the only positive source it takes
+       a first grant every cycle and cannot fill the link, so the grant lead
+       runs short. The second grant then goes to the worst tier, where VC 3
+       sits as soon as its debt passes one quantum. VC 3 takes every borrowed
+       grant, its debt reaches the floor of -4,096 and is forgiven, and it
+       ends far above its 6.67%. Ports of one VC with 64-byte writes behave
+       the same.
+     - high
+     - Take the second grant of a short lead in the forward order, so that a
+       source within one quantum of a positive level borrows first. Not
+       built. With the second grant of the design the case leaves part of
+       the link empty instead.
+     - to be written: a switch testbench case with these weights and 5-slot
+       messages, each share within 3% of its weight over 40,000 cycles
+   * - W2
+     - VC 0 at weight 128 and VCs 1 and 2 at weight 1, 5-slot messages. Both
+       borrowers end at the floor in the same tier, so the index decides, and
+       VC 2 takes nearly all of the third of the link that VC 0 cannot use.
+       With VC 0 at 200, three VCs at weight 1 and 10-slot messages the middle
+       VC gets almost nothing, because first grants go to the lowest index and
+       second grants to the highest.
+     - high
+     - Break ties among the sources below the positive class tiers with a
+       pointer that moves past each grant made to such a source. At the floor
+       the borrowers then share equally, whatever their weights. Not built.
+     - to be written: switch testbench cases with weights 128, 1, 1 and
+       5-slot messages, and 200, 1, 1, 1 and 10-slot messages, the weight-1
+       VCs within 3% of each other and at least 90% of the link used
+   * - F1
+     - VCs 1 to 7 hold 7 slots in their tail rows. A 10-slot message on VC 0
+       starts at tail position 7, so two rows of it are queued but held. Its
+       last slot opens a beat whose other seven slots are 1-slot messages on
+       VCs 1 to 7. The beat completes seven rows, the queue has room for six
+       because a held head is never written, and one row is lost although
+       every message is within its credits. A message that completes three
+       of its rows by its last beat (three held rows, or 17 slots from tail
+       position 7) needs one row more than the queue holds, even when its
+       held head is written in that beat.
+     - high
+     - A held head is now written in the cycle its message completes, which
+       covers two rows. No fix was found for three rows that keeps the queue
+       at 8 rows and its paths as they are, so that case is a limit of the
+       design.
+     - ``rx_frame_held2`` passes. ``rx_frame_held3`` fails and is listed
+       as a known failure. The form in which the message's own last row
+       completes in that beat has no test of its own yet.
+   * - F2
+     - Two malformed messages of different (VC, pool) pairs in one beat. All
+       their slots are credited to the first one's pair, so from the next sync
+       on the sender's view of one pair is above the receiver's free space and
+       that of the other below it, for the rest of the session. A pair with no
+       other slot outstanding shows 66 slots of room in a 64-slot pool.
+     - medium
+     - Built as proposed. Each dropped or aborted slot is credited to the
+       pair of its own header, and the sixteen sums per pair reach the credit
+       return as frees.
+     - ``rx_unit`` (random malformed traffic, freed slots checked per
+       pair at every beat), ``rxbuf``, and every ``rx_frame_`` test, which
+       compares the freed count of each pair with the slots the peer charged,
+       among them ``rx_frame_malformed_random`` with one message in five
+       malformed. Whether any test places two malformed messages of
+       different pairs in one beat was not checked.
+   * - F3
+     - ``CNT_PROTOCOL`` counts one per cycle. A beat that aborts the carried
+       message and drops the next one, or that holds two malformed messages,
+       counts one for two lost messages.
+     - low
+     - Not changed in the counter. The interface now says that the counter
+       counts cycles with one or more such events.
+     - none, the counter is unchanged
+   * - F4
+     - A data slot outside any message right after a good message. The
+       drafted change credits dropped slots, but does not say to which pair
+       it credits this one, so a sender cannot be checked against the sync
+       rule.
+     - low
+     - The interface now says that every slot of a malformed message, stray
+       slots included, is freed to the VC and pool of the last header before
+       it. A stray slot ahead of the first header of a session has no such
+       header. The unpacker as reviewed does not clear its carried VC and
+       pool at a flush, so that slot goes to the pair left from the last
+       session, and the interface does not state the case.
+     - ``rx_unit`` and ``rx_frame_malformed_random`` (random malformed
+       traffic, credit of every pair checked). A stray slot ahead of the
+       first header of a session is not tested.
+   * - F5
+     - The held mask is placed on the row-write queue's push ahead of the
+       order sums. The row completion arrives late in the cycle, and the queue
+       already misses 450 MHz by 50.2 ps before layout (``make synth``).
+     - medium
+     - The order mask now comes from registered outputs of the unpacker
+       only, the VC whose message is open at the end of the beat, and the
+       exact held flag only loads registers.
+     - not measured, ``make synth`` is still to be run on the changed
+       queue
