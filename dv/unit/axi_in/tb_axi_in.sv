@@ -74,6 +74,7 @@ module tb_axi_in;
   initial #0.1 rst_n = 1'b0;
 
   int seed = 1;
+  string test_name;
   int known_issues = 0;
   int checks = 0;
   int errors = 0;
@@ -428,6 +429,7 @@ module tb_axi_in;
   // ---------------------------------------------------------------------------
 
   bit [1023:0] hbm_mem[bit [40:0]];
+  bit [1:0] line_code[bit [40:0]];  // read code of a 128 B line, where one is set
   typedef struct {
     bit [3:0] id;
     bit [47:0] addr;
@@ -454,6 +456,11 @@ module tb_axi_in;
     if (hbm_mem.exists(line)) return hbm_mem[line];
     for (int s = 0; s < 8; s++) d[128*s+:128] = pattern({line, 7'd0} + 48'(16 * s));
     return d;
+  endfunction
+
+  function automatic bit [1:0] read_code(input bit [40:0] line, input bit [47:0] addr);
+    if (line_code.exists(line)) return line_code[line];
+    return addr[ERR_BIT] ? 2'd2 : 2'd0;
   endfunction
 
   function automatic longint due(input bit rd, input bit [3:0] id);
@@ -588,7 +595,7 @@ module tb_axi_in;
             m_axi_rvalid <= 1'b1;
             m_axi_rid <= 4'(id);
             m_axi_rdata <= hbm_line(41'(q.addr[47:7] + 41'(r_beat[id])));
-            m_axi_rresp <= q.addr[ERR_BIT] ? 2'd2 : 2'd0;
+            m_axi_rresp <= read_code(41'(q.addr[47:7] + 41'(r_beat[id])), q.addr);
             m_axi_rlast <= (r_beat[id] == q.beats - 1);
             if (r_beat[id] == q.beats - 1) begin
               void'(r_q[id].pop_front());
@@ -612,6 +619,29 @@ module tb_axi_in;
   // ---------------------------------------------------------------------------
 
   bit [127:0] col_slots[4][$];
+
+  // A read takes the largest code of the 128 B lines its data lies in
+  int cv_split_code = 0;
+  function automatic bit [1:0] expect_status(input exp_t e);
+    bit [ 1:0] code;
+    bit [ 1:0] block;
+    bit [40:0] first;
+    bit [40:0] last;
+    if (!e.read) return e.err ? 2'd2 : 2'd0;
+    first = e.addr[47:7];
+    last  = 41'((e.addr + 48'(16 * int'(e.ext)) - 48'd1) >> 7);
+    code  = '0;
+    for (bit [40:0] l = first; l <= last; l++)
+    if (read_code(l, e.addr) > code) code = read_code(l, e.addr);
+    block = '0;
+    for (int h = 0; h < 2; h++) begin
+      bit [40:0] l;
+      l = {first[40:1], 1'(h)};
+      if (read_code(l, e.addr) > block) block = read_code(l, e.addr);
+    end
+    if (code < block) cv_split_code++;
+    return code;
+  endfunction
 
   function automatic void check_response(input int c, input bit [127:0] s[$]);
     bit [127:0] h;
@@ -664,8 +694,12 @@ module tb_axi_in;
     end
     check(h[39:32] == e.die, $sformatf("response destination die %h, expected %h", h[39:32], e.die
           ));
-    check(h[41:40] == (e.err ? 2'd2 : 2'd0), $sformatf("response status %0d at %h", h[41:40], addr
-          ));
+    begin
+      bit [1:0] status;
+      status = expect_status(e);
+      check(h[41:40] == status, $sformatf(
+            "response status %0d at %h, expected %0d", h[41:40], addr, status));
+    end
     if (read) begin
       check(h[10:6] == e.ext, $sformatf("read response LEN %0d, expected %0d", h[10:6], e.ext));
       check(s.size() == 1 + int'(e.ext), $sformatf(
@@ -1453,6 +1487,163 @@ module tb_axi_in;
     rdq_case_read_behind_writes();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Read codes per beat of merged reads
+  // ---------------------------------------------------------------------------
+
+  task automatic merged_status();
+    int reads_before;
+    $display("tb_axi_in: merged reads with a code per beat");
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    cv_split_code = 0;
+
+    // Two 64 B reads per block, merged into one two-beat read, the second beat SLVERR
+    reads_before  = cv_read2;
+    for (int b = 0; b < 8; b++) begin
+      bit [47:0] block;
+      block = region(1'b1, 2'd2, 2'd1) | (48'h7_0000 + 48'(256 * b));
+      line_code[block[47:7]] = 2'd0;
+      line_code[block[47:7]+41'd1] = 2'd2;
+      send_msg(1'b1, 2'd2, 2'd1, block + 48'h40, 4, 1'b0, 1'b0);
+      send_msg(1'b1, 2'd2, 2'd1, block + 48'h80, 4, 1'b0, 1'b0);
+    end
+    drain("merged reads", 4000);
+    check(cv_read2 - reads_before == 8, $sformatf(
+          "eight pairs of 64 B reads issued as %0d two-beat reads", cv_read2 - reads_before));
+    check(cv_split_code == 8, $sformatf(
+          "%0d of 8 first reads lie only in the beat answered OKAY", cv_split_code));
+
+    // Random codes per beat, each block read by one to three contiguous messages
+    for (int b = 0; b < 400; b++) begin
+      bit [1:0] vc;
+      bit [1:0] port;
+      bit [47:0] block;
+      int at;
+      int left;
+      vc = 2'($urandom());
+      port = 2'($urandom());
+      block = region(1'b1, vc, port) | (48'h8_0000 + 48'(256 * b));
+      line_code[block[47:7]] = 2'($urandom());
+      line_code[block[47:7]+41'd1] = 2'($urandom());
+      at = $urandom_range(14);
+      left = $urandom_range(2, 16 - at);
+      for (int m = 0; m < 3 && left > 0; m++) begin
+        int n;
+        n = (m == 2) ? left : $urandom_range(1, left);
+        send_msg(1'b1, vc, port, block + 48'(16 * at), n, 1'b0, 1'b0);
+        at += n;
+        left -= n;
+      end
+      if (b % 20 == 0) repeat ($urandom_range(20)) @(posedge clk);
+    end
+    drain("merged reads with random codes", 20000);
+    $display("tb_axi_in:   %0d reads answered with a smaller code than their block's worst",
+             cv_split_code);
+    check(cv_split_code > 100, $sformatf(
+          "only %0d reads lie in a beat with a smaller code than their block's worst", cv_split_code
+          ));
+    line_code.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Class limit lowered while an address is held
+  // ---------------------------------------------------------------------------
+
+  // A lowered limit holds back every address first presented from LIMIT_LAG cycles
+  // after the write while the class is at or over it, except the transactions taken on
+  // before it (up to four queued for HBM and four open write bursts)
+  localparam int LIMIT_LAG = 4;
+  localparam int ACCEPTED_MAX = 8;
+  int hbm_out[4] = '{0, 0, 0, 0};
+  bit ar_wait_q = 1'b0;
+  bit aw_wait_q = 1'b0;
+  bit lim_watch = 1'b0;
+  longint lim_from = 0;
+  int lim_class = 0;
+  int lim_value = 0;
+  int lim_late = 0;
+  int lim_held_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hbm_out = '{0, 0, 0, 0};
+      ar_wait_q <= 1'b0;
+      aw_wait_q <= 1'b0;
+    end else begin
+      if (lim_watch && cycle >= lim_from + LIMIT_LAG) begin
+        if (m_axi_arvalid && !ar_wait_q && int'(m_axi_arid[1:0]) == lim_class &&
+            hbm_out[lim_class] >= lim_value)
+          lim_late++;
+        if (m_axi_awvalid && !aw_wait_q && int'(m_axi_awid[1:0]) == lim_class &&
+            hbm_out[lim_class] >= lim_value)
+          lim_late++;
+      end
+      if (lim_watch && ar_wait_q && m_axi_arvalid && m_axi_arready &&
+          int'(m_axi_arid[1:0]) == lim_class && hbm_out[lim_class] >= lim_value)
+        lim_held_taken++;
+      if (m_axi_arvalid && m_axi_arready) hbm_out[m_axi_arid[1:0]]++;
+      if (m_axi_awvalid && m_axi_awready) hbm_out[m_axi_awid[1:0]]++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) hbm_out[m_axi_rid[1:0]]--;
+      if (m_axi_bvalid && m_axi_bready) hbm_out[m_axi_bid[1:0]]--;
+      ar_wait_q <= m_axi_arvalid && !m_axi_arready;
+      aw_wait_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  task automatic limit_held();
+    localparam int C = 2;
+    int t;
+    $display("tb_axi_in: class limit lowered while an address is held");
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    hbm_slow_class = C;
+    hbm_slow_lat = 1000;
+    cfg_class_limit[9*C+:9] = 9'd64;
+
+    // Fill the class to its limit at a slow HBM, one read in a block of its own
+    for (int i = 0; i < 96; i++) begin
+      send_msg(1'b1, 2'(C), 2'(i % 4), region(1'b1, 2'(C), 2'(i % 4)) | (48'h1_0000 + 48'(256 * i)),
+               4, 1'b0, 1'b0);
+      repeat (6) @(posedge clk);
+    end
+    t = 0;
+    while (hbm_out[C] < 64 && t < 4000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(hbm_out[C] == 64, $sformatf("class %0d has %0d at HBM, expected 64", C, hbm_out[C]));
+
+    // Hold the address channels, and wait for the next read presented after a completion
+    hbm_ready_pct = 0;
+    t = 0;
+    while (!(m_axi_arvalid && int'(m_axi_arid[1:0]) == C && ar_wait_q) && t < 4000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(m_axi_arvalid && ar_wait_q, "no read of the class presented after a completion");
+    $display("tb_axi_in:   read held at cycle %0d with %0d at HBM, limit lowered to 8", cycle,
+             hbm_out[C]);
+
+    // Lower the limit, and let HBM take the held address five cycles later
+    cfg_class_limit[9*C+:9] = 9'd8;
+    lim_class = C;
+    lim_value = 8;
+    lim_from = cycle;
+    lim_watch = 1'b1;
+    repeat (5) @(posedge clk);
+    hbm_ready_pct = 100;
+    drain("lowered limit", 20000);
+    lim_watch = 1'b0;
+    $display("tb_axi_in:   %0d held reads taken at the limit, %0d first presented at it",
+             lim_held_taken, lim_late);
+    check(lim_held_taken > 0, "the held read was not taken at the lowered limit");
+    check(lim_late <= ACCEPTED_MAX, $sformatf(
+          "%0d addresses first presented with the class at its lowered limit", lim_late));
+    hbm_slow_class  = -1;
+    cfg_class_limit = {4{9'd256}};
+  endtask
+
   task automatic check_memory(input string what);
     int bad;
     bad = 0;
@@ -1504,6 +1695,17 @@ module tb_axi_in;
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
+
+    // Run one named case alone
+    if ($value$plusargs("test=%s", test_name)) begin
+      if (test_name == "merged_status") merged_status();
+      else if (test_name == "limit_held") limit_held();
+      else check(1'b0, $sformatf("unknown test %s", test_name));
+      $display("tb_axi_in: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+      wait (1'b0);
+    end
 
     // Directed: a 4 KB crossing pair must not merge, a full block must
     $display("tb_axi_in: directed merge cases");

@@ -140,64 +140,74 @@ module tb_axi_out;
   logic cn_free_pool;
   logic [4:0] cn_free_cnt;
 
+  // Port weights, rewritten every 600 cycles with +weight_churn. Each port keeps the
+  // values it has held and the cycles from which they were in force.
+  localparam int CHURN_PERIOD = 600;
+  logic [31:0] port_weight = PORT_WEIGHT;
+  bit weight_churn;
+  int unsigned weight_writes = 0;
+  int unsigned weight_spans = 0;
+  logic [7:0] weight_val[NPORT][$];
+  longint weight_from[NPORT][$];
+
   tbl_axi_out u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lc_up        (lc_up),
-      .lc_flush     (lc_flush),
-      .cfg_die_id   (DIE_ID),
-      .cfg_port_weight(PORT_WEIGHT),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awqos  (s_axi_awqos),
-      .s_axi_awuser (s_axi_awuser),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arqos  (s_axi_arqos),
-      .s_axi_aruser (s_axi_aruser),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .ob_src_valid (ob_src_valid),
-      .ob_src_ready (ob_src_ready),
-      .ob_src_row   (ob_src_row),
-      .ob_src_nslots(ob_src_nslots),
-      .ob_src_eom   (ob_src_eom),
-      .rb_vc_avail  (rb_vc_avail),
-      .cn_req_valid (cn_req_valid),
-      .cn_req_vc    (cn_req_vc),
-      .cn_req_ready (cn_req_ready),
-      .rb_rsp_valid (rb_rsp_valid),
-      .rb_rsp_vc    (rb_rsp_vc),
-      .rb_rsp_row   (rb_rsp_row),
-      .rb_rsp_first (rb_rsp_first),
-      .rb_rsp_count (rb_rsp_count),
-      .cn_free_valid(cn_free_valid),
-      .cn_free_vc   (cn_free_vc),
-      .cn_free_pool (cn_free_pool),
-      .cn_free_cnt  (cn_free_cnt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lc_up          (lc_up),
+      .lc_flush       (lc_flush),
+      .cfg_die_id     (DIE_ID),
+      .cfg_port_weight(port_weight),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awqos    (s_axi_awqos),
+      .s_axi_awuser   (s_axi_awuser),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arqos    (s_axi_arqos),
+      .s_axi_aruser   (s_axi_aruser),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .ob_src_valid   (ob_src_valid),
+      .ob_src_ready   (ob_src_ready),
+      .ob_src_row     (ob_src_row),
+      .ob_src_nslots  (ob_src_nslots),
+      .ob_src_eom     (ob_src_eom),
+      .rb_vc_avail    (rb_vc_avail),
+      .cn_req_valid   (cn_req_valid),
+      .cn_req_vc      (cn_req_vc),
+      .cn_req_ready   (cn_req_ready),
+      .rb_rsp_valid   (rb_rsp_valid),
+      .rb_rsp_vc      (rb_rsp_vc),
+      .rb_rsp_row     (rb_rsp_row),
+      .rb_rsp_first   (rb_rsp_first),
+      .rb_rsp_count   (rb_rsp_count),
+      .cn_free_valid  (cn_free_valid),
+      .cn_free_vc     (cn_free_vc),
+      .cn_free_pool   (cn_free_pool),
+      .cn_free_cnt    (cn_free_cnt)
   );
 
   // Scoreboard state
@@ -526,9 +536,55 @@ module tb_axi_out;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Rewrite the port weights with random non-zero bytes
+  always @(posedge clk) begin
+    if (weight_churn && rst_n && cycle % CHURN_PERIOD == CHURN_PERIOD / 2) begin
+      logic [31:0] w;
+      for (int p = 0; p < NPORT; p++) w[8*p+:8] = 8'(1 + urand(255));
+      port_weight <= w;
+      weight_writes++;
+      for (int p = 0; p < NPORT; p++) begin
+        weight_val[p].push_back(w[8*p+:8]);
+        weight_from[p].push_back(cycle + 1);
+      end
+    end
+  end
+
+  // Stall every source from eight cycles before a weight write to two after, outside the
+  // rate phases, so presented rows wait across the write
+  wire churn_stall = weight_churn && !(stream_on || mix_on || link_on) &&
+      (cycle % CHURN_PERIOD >= CHURN_PERIOD / 2 - 8) && (cycle % CHURN_PERIOD <= CHURN_PERIOD / 2 + 2);
+
+  // Note the cycle in which each source's row was first presented
+  bit [15:0] row_wait_q = '0;
+  longint row_first_q[16];
+  always @(posedge clk) begin
+    for (int s = 0; s < 16; s++) begin
+      if (!row_wait_q[s]) row_first_q[s] <= cycle;
+      row_wait_q[s] <= rst_n && !lc_flush && ob_src_valid[s] && !ob_src_ready[s];
+    end
+  end
+
+  // A read header carries the weight of its port as it stood when the row was formed,
+  // in the cycle of its first presentation or up to two cycles before
+  function automatic bit weight_ok(input int p, input longint first, input logic [7:0] got);
+    for (int i = 0; i < weight_val[p].size(); i++) begin
+      longint last_at;
+      last_at = (i + 1 < weight_val[p].size()) ? weight_from[p][i+1] - 1 : cycle;
+      if (weight_val[p][i] == got && weight_from[p][i] <= first && last_at >= first - 2)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Test sequence
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    weight_churn = $test$plusargs("weight_churn");
+    for (int p = 0; p < NPORT; p++) begin
+      weight_val[p].push_back(PORT_WEIGHT[8*p+:8]);
+      weight_from[p].push_back(0);
+    end
     void'($urandom(seed));
     checks = 0;
     errors = 0;
@@ -781,7 +837,7 @@ module tb_axi_out;
     int unsigned writes;
     int unsigned reads;
     writes = u_dut.g_port[0].u_port.u_wtrk.u_order.u_order_chk.pops_at_link - link_writes_before;
-    reads = u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link - link_reads_before;
+    reads  = u_dut.g_port[1].u_port.u_rtrk.u_order.u_order_chk.pops_at_link - link_reads_before;
     $display(
         "tb_axi_out: link phase: %0d write and %0d read pieces left the ready queue as the next was linked (%0d and %0d before it)",
         writes, reads, link_writes_before, link_reads_before);
@@ -956,6 +1012,15 @@ module tb_axi_out;
     if (kept_picks == 0) begin
       $error("response scan: no request was picked after a cycle with no request");
       errors++;
+    end
+    if (weight_churn) begin
+      $display("tb_axi_out: %0d port weight writes, %0d read headers waited across one",
+               weight_writes, weight_spans);
+      checks++;
+      if (weight_spans == 0) begin
+        $error("no read header waited across a port weight write");
+        errors++;
+      end
     end
     $display("tb_axi_out: %0d checks, %0d errors", checks, errors);
     if (errors > 0) $fatal(1);
@@ -1353,6 +1418,15 @@ module tb_axi_out;
       hdr = ob_src_row[1024*s+:128];
       checks++;
       if (hdr[1:0] == 2'd0) begin
+        longint first;
+        first = row_wait_q[s] ? row_first_q[s] : cycle;
+        checks++;
+        if (weight_from[p][$] > first && weight_from[p][$] <= cycle) weight_spans++;
+        if (!weight_ok(p, first, hdr[103:96])) begin
+          $error("source %0d: read header weight %0d, first presented at cycle %0d", s,
+                 hdr[103:96], first);
+          errors++;
+        end
         if (rd_send[p].size() == 0) begin
           $error("source %0d: read request with none expected", s);
           errors++;
@@ -1415,7 +1489,7 @@ module tb_axi_out;
     if (hdr[4:2] != {1'b0, pc.cls} || s % 4 != pc.cls || hdr[13:12] != pc.port ||
         hdr[31:24] != DIE_ID || hdr[39:32] != pc.user || hdr[95:48] != pc.addr ||
         hdr[5] != 1'b0 ||
-        hdr[127:96] != (hdr[1:0] == 2'd0 ? {24'd0, PORT_WEIGHT[8*pc.port+:8]} : 32'd0)) begin
+        hdr[127:104] != 24'd0 || (hdr[1:0] != 2'd0 && hdr[103:96] != 8'd0)) begin
       $error("source %0d piece %0d: header %h, expected class %0d addr %h user %h", s, k, hdr,
              pc.cls, pc.addr, pc.user);
       errors++;
@@ -1552,6 +1626,7 @@ module tb_axi_out;
         if (ob_src_valid[s] && ob_src_ready[s]) take_row(s);
       end
       ob_src_ready <= (stream_on || mix_on) ? '1 : 16'($urandom) | 16'($urandom);
+      if (churn_stall) ob_src_ready <= '0;
 
       // Frees come back in message order per VC and pool, several messages to a report
       if (cn_free_valid) check_free();
