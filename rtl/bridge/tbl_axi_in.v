@@ -165,7 +165,7 @@ module tbl_axi_in (
   wire [4:0] tk_list;
   wire [7:0] tk_txn;
   wire tk_stale;
-  wire [1:0] tk_resp;
+  wire [3:0] tk_resp;
   wire [7:0] tk_sec;
   wire rt_valid;
   wire [1:0] rt_class;

@@ -21,7 +21,7 @@ module tbl_axi_in_rsp (
     output wire [4:0] tk_list,
     input wire [7:0] tk_txn,
     input wire tk_stale,
-    input wire [1:0] tk_resp,
+    input wire [3:0] tk_resp,
     input wire [7:0] tk_sec,
     output wire rt_valid,
     output wire [1:0] rt_class,
@@ -170,7 +170,7 @@ module tbl_axi_in_rsp (
       reg [PF_DEPTH-1:0] pf_stale_q;
       reg [DESC_W-1:0] pf_desc_q[0:PF_DEPTH-1];
       reg [7:0] pf_txn_q[0:PF_DEPTH-1];
-      reg [1:0] pf_resp_q[0:PF_DEPTH-1];
+      reg [3:0] pf_resp_q[0:PF_DEPTH-1];
       reg [7:0] pf_sec_q[0:PF_DEPTH-1];
 
       // Hold the transaction whose beats are being read from staging
@@ -178,7 +178,7 @@ module tbl_axi_in_rsp (
       reg [DESC_W-1:0] nx_desc_q;
       reg [7:0] nx_txn_q;
       reg nx_stale_q;
-      reg [1:0] nx_resp_q;
+      reg [3:0] nx_resp_q;
       reg [7:0] nx_sec_q;
       reg [1:0] nx_need_q;
 
@@ -195,7 +195,7 @@ module tbl_axi_in_rsp (
       reg [LQ_DEPTH-1:0] lq_stale_q;
       reg [DESC_W-1:0] lq_desc_q[0:LQ_DEPTH-1];
       reg [7:0] lq_txn_q[0:LQ_DEPTH-1];
-      reg [1:0] lq_resp_q[0:LQ_DEPTH-1];
+      reg [3:0] lq_resp_q[0:LQ_DEPTH-1];
       reg [7:0] lq_sec_q[0:LQ_DEPTH-1];
       reg [1:0] lq_image_q[0:LQ_DEPTH-1];
       reg lq_fresh_q;
@@ -205,7 +205,7 @@ module tbl_axi_in_rsp (
       reg [1:0] cu_state_q;
       reg [DESC_W-1:0] cu_desc_q;
       reg [7:0] cu_txn_q;
-      reg [1:0] cu_resp_q;
+      reg [3:0] cu_resp_q;
       reg [7:0] cu_sec_q;
       reg [4:0] cu_left_q;
       reg [3:0] cu_pos_q;
@@ -266,7 +266,7 @@ module tbl_axi_in_rsp (
       wire [7:0] nr_die = nr_same ? cu_desc_q[D_DIE+:8] : lh_desc[D_DIE+:8];
       wire [1:0] nr_port = nr_same ? cu_desc_q[D_PORT+:2] : lh_desc[D_PORT+:2];
       wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W+:MSG_W] : lh_desc[D_MSGS+:MSG_W];
-      wire [1:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
+      wire [3:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
       wire [1:0] nr_image = nr_same ? cu_image_q : lq_image_q[lq_rd_q];
       wire [4:0] nr_ext = nr_msg[4:0];
       wire [3:0] nr_pos = nr_msg[18:15];

@@ -15,7 +15,7 @@ module tbl_axi_in_rsp_row #(
     input wire [39:0] cu_blk,
     input wire [7:0] cu_die,
     input wire [1:0] cu_port,
-    input wire [1:0] cu_resp,
+    input wire [3:0] cu_resp,
     input wire [4:0] cu_ext,
     input wire [9:0] cu_tag,
     input wire [4:0] cu_wr_left,
@@ -28,7 +28,7 @@ module tbl_axi_in_rsp_row #(
     input wire [39:0] nr_blk,
     input wire [7:0] nr_die,
     input wire [1:0] nr_port,
-    input wire [1:0] nr_resp,
+    input wire [3:0] nr_resp,
     input wire [4:0] nr_ext,
     input wire [9:0] nr_tag,
 
@@ -40,6 +40,26 @@ module tbl_axi_in_rsp_row #(
   `include "tbl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Give a read the code of the beats its data lies in, the larger one when it spans both.
+  // A one-beat burst carries its code in both halves.
+  function automatic [1:0] msg_resp;
+    input [3:0] resp;
+    input [3:0] pos;
+    input [4:0] ext;
+    reg lo;
+    reg hi;
+    begin
+      lo = !pos[3];
+      hi = ({2'b00, pos} + {1'b0, ext}) > 6'd8;
+      if (lo && hi) msg_resp = (resp[3:2] > resp[1:0]) ? resp[3:2] : resp[1:0];
+      else if (hi) msg_resp = resp[3:2];
+      else msg_resp = resp[1:0];
+    end
+  endfunction
+
+  wire [1:0] cu_code = cu_read ? msg_resp(cu_resp, cu_pos, cu_ext) : cu_resp[1:0];
+  wire [1:0] nr_code = msg_resp(nr_resp, nr_pos, nr_ext);
+
   // Build the header
   wire [127:0] hdr = {
     32'd0,
@@ -48,7 +68,7 @@ module tbl_axi_in_rsp_row #(
     4'd0,
     1'b0,
     5'd0,
-    cu_resp,
+    cu_code,
     cu_die,
     cfg_die_id,
     cu_tag,
@@ -80,7 +100,7 @@ module tbl_axi_in_rsp_row #(
     4'd0,
     1'b0,
     5'd0,
-    nr_resp,
+    nr_code,
     nr_die,
     cfg_die_id,
     nr_tag,
@@ -126,7 +146,7 @@ module tbl_axi_in_rsp_row #(
         4'd0,
         1'b0,
         5'd0,
-        cu_resp,
+        cu_resp[1:0],
         cu_die,
         cfg_die_id,
         wr_msg[9:0],

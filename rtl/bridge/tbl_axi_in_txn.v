@@ -49,7 +49,7 @@ module tbl_axi_in_txn (
     input wire [4:0] tk_list,
     output wire [7:0] tk_txn,
     output wire tk_stale,
-    output wire [1:0] tk_resp,
+    output wire [3:0] tk_resp,
     output wire [7:0] tk_sec,
     input wire rt_valid,
     input wire [1:0] rt_class,
@@ -230,7 +230,8 @@ module tbl_axi_in_txn (
 
   reg [NTXN-1:0] tx_stale_q;
   reg [7:0] tx_sec_q[0:NTXN-1];
-  reg [1:0] tx_resp_q[0:NTXN-1];
+  // Keep a status per beat: the low half of the block in [1:0], the high half in [3:2]
+  reg [3:0] tx_resp_q[0:NTXN-1];
   reg [7:0] tx_next_q[0:NTXN-1];
 
   // List transactions per direction and ID
@@ -268,7 +269,6 @@ module tbl_axi_in_txn (
 
   // Match read data beats
   reg [15:0] rd_mid_q;
-  reg [1:0] rd_acc_q[0:15];
   reg sw_valid_q;
   reg [7:0] sw_idx_q;
 
@@ -277,8 +277,6 @@ module tbl_axi_in_txn (
   wire rd_known = (ls_pend_q[rd_list] != 9'd0);
   wire [7:0] rd_txn = ls_cmp_q[rd_list];
   wire rd_first = !rd_mid_q[rc_rid_q];
-  wire [1:0] rd_worst = (rd_first || (rc_rresp_q > rd_acc_q[rc_rid_q])) ? rc_rresp_q :
-      rd_acc_q[rc_rid_q];
   wire rd_done = rd_fire && rd_known && rc_rlast_q;
 
   wire wr_fire = rc_bvalid_q;
@@ -351,14 +349,15 @@ module tbl_axi_in_txn (
   always @(posedge clk) begin
     if (al_valid && al_two) tx_sec_q[fl_head0] <= fl_head1;
     if (ap_valid && (ls_tot_q[ap_list] != 9'd0)) tx_next_q[ls_tail_q[ap_list]] <= ap_txn;
-    if (rd_fire && rd_known) rd_acc_q[rc_rid_q] <= rd_worst;
-    if (rd_done) tx_resp_q[rd_txn] <= rd_worst;
-    if (wr_done) tx_resp_q[wr_txn] <= rc_bresp_q;
+    // Give the first beat's code to both halves, so a one-beat read covers either half
+    if (rd_fire && rd_known && rd_first) tx_resp_q[rd_txn] <= {rc_rresp_q, rc_rresp_q};
+    else if (rd_fire && rd_known) tx_resp_q[rd_txn][3:2] <= rc_rresp_q;
+    if (wr_done) tx_resp_q[wr_txn] <= {rc_bresp_q, rc_bresp_q};
   end
 
   // Look up the taken transaction
   reg tk_stale_q;
-  reg [1:0] tk_resp_q;
+  reg [3:0] tk_resp_q;
   reg [7:0] tk_sec_q;
   always @(posedge clk) begin
     tk_stale_q <= tx_stale_q[tk_head];
