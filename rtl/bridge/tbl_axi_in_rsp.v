@@ -308,6 +308,13 @@ module tbl_axi_in_rsp (
           rd_n;
       assign ib_src_eom[gc] = !cu_read || rd_eom;
 
+      // Take the die ID into a flop, which keeps it while a row waits for its source
+      reg [7:0] die_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) die_q <= 8'd0;
+        else if (!(em_valid && !ib_src_ready[gc])) die_q <= cfg_die_id;
+      end
+
       // Build the row and mark its headers
       wire [8*14-1:0] cu_wr_msgs;
       genvar gk;
@@ -318,7 +325,7 @@ module tbl_axi_in_rsp (
       tbl_axi_in_rsp_row #(
           .CLS(gc[1:0])
       ) u_row (
-          .cfg_die_id(cfg_die_id),
+          .cfg_die_id(die_q),
           .img       (img_q),
           .cu_read   (cu_read),
           .cu_image  (cu_image_q),

@@ -242,16 +242,31 @@ module tbl_axi_out_port #(
   wire [1:0] wr_rows_m1 = wr_rows - 2'd1;
   wire [3:0] wr_tail = wr_total[3:0] - {wr_rows_m1[0], 3'd0};
 
+  // Take the register fields of a header into flops, which keep them while a row waits
+  reg [7:0] hdr_weight_q;
+  reg [7:0] hdr_die_q;
+  wire row_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_weight_q <= 8'd0;
+      hdr_die_q <= 8'd0;
+    end else if (!row_wait) begin
+      hdr_weight_q <= cfg_weight;
+      hdr_die_q <= cfg_die_id;
+    end
+  end
+
   // Headers
   wire [127:0] rd_hdr = {
     24'd0,
-    cfg_weight,
+    hdr_weight_q,
     pc_addr,
     1'b0,
     pc_rlen,
     2'd0,
     pc_user,
-    cfg_die_id,
+    hdr_die_q,
     2'd0,
     rt_alloc_tag,
     PORT,
@@ -269,7 +284,7 @@ module tbl_axi_out_port #(
     5'd0,
     2'd0,
     wp_user,
-    cfg_die_id,
+    hdr_die_q,
     wt_alloc_tag,
     PORT,
     wr_partial,
@@ -312,6 +327,7 @@ module tbl_axi_out_port #(
   wire row_last = sel_wr ? wr_row_last : 1'b1;
   wire row_ready = src_ready[sel_class];
   wire row_take = row_valid && row_ready;
+  assign row_wait = row_valid && !row_ready;
   wire nosend_take = sel_any && sel_nosend;
   wire msg_done = (row_take && row_last) || nosend_take;
 
