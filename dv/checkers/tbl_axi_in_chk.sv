@@ -144,6 +144,31 @@ module tbl_axi_in_chk (
                    (ib_src_valid == 4'd0))
   else $error("inbound bridge: handshake signal active in reset");
 
+  // Note the limits of the last cycles, and which addresses are still presented
+  localparam int LIMIT_LAG = 4;
+  localparam int ACCEPTED_MAX = 8;
+  int accepted[4];
+  logic [8:0] limit_hist[LIMIT_LAG+1][4];
+  logic aw_wait_q;
+  logic ar_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_wait_q <= 1'b0;
+      ar_wait_q <= 1'b0;
+    end else begin
+      aw_wait_q <= m_axi_awvalid && !m_axi_awready;
+      ar_wait_q <= m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      limit_hist[0][c] <= cfg_class_limit[9*c+:9];
+      for (int k = 1; k <= LIMIT_LAG; k++) limit_hist[k][c] <= limit_hist[k-1][c];
+    end
+  end
+
   // WLAST on the beat that ends each burst, in address order
   int aw_beats_q[$];
   int w_beats_q[$];
@@ -158,6 +183,7 @@ module tbl_axi_in_chk (
       w_beat = 0;
       outstanding = '{0, 0, 0, 0};
       outstanding_all = 0;
+      accepted = '{0, 0, 0, 0};
     end else begin
       if (m_axi_awvalid && m_axi_awready) aw_beats_q.push_back(int'(m_axi_awlen) + 1);
       if (m_axi_wvalid && m_axi_wready) begin
@@ -176,28 +202,41 @@ module tbl_axi_in_chk (
       end
       if (w_beat > 2) $error("HBM W: %0d beats without WLAST", w_beat);
 
-      // Outstanding transactions, overall and per class
+      // Outstanding transactions, overall and per class. A lowered limit applies to the
+      // addresses first presented LIMIT_LAG cycles after it, except the transactions that
+      // the bridge had taken on before: at most four in the issue queue and four open
+      // write bursts, all gone once both are empty. An address once presented is never
+      // withdrawn, so only first presentations are judged.
+      for (int c = 0; c < 4; c++) begin
+        int lim;
+        int first;
+        lim = 0;
+        for (int k = 0; k <= LIMIT_LAG; k++)
+        if (int'(limit_hist[k][c]) > lim) lim = int'(limit_hist[k][c]);
+        if (int'(limit_hist[0][c]) < int'(limit_hist[1][c])) accepted[c] = ACCEPTED_MAX;
+        else if (iq_cnt == 4'd0 && bu_open == 4'd0) accepted[c] = 0;
+        first = 0;
+        if (m_axi_awvalid && !aw_wait_q && m_axi_awid[1:0] == 2'(c)) first++;
+        if (m_axi_arvalid && !ar_wait_q && m_axi_arid[1:0] == 2'(c)) first++;
+        while (first > 0 && outstanding[c] + first > lim && accepted[c] > 0) begin
+          first--;
+          accepted[c]--;
+        end
+        if (first > 0 && outstanding[c] + first > lim)
+          $error(
+              "HBM: class %0d presents an address with %0d outstanding, limit %0d",
+              c,
+              outstanding[c],
+              lim
+          );
+      end
       if (m_axi_awvalid && m_axi_awready) begin
         outstanding[m_axi_awid[1:0]]++;
         outstanding_all++;
-        if (outstanding[m_axi_awid[1:0]] > int'(cfg_class_limit[9*m_axi_awid[1:0]+:9]))
-          $error(
-              "HBM: class %0d has %0d outstanding, limit %0d",
-              m_axi_awid[1:0],
-              outstanding[m_axi_awid[1:0]],
-              cfg_class_limit[9*m_axi_awid[1:0]+:9]
-          );
       end
       if (m_axi_arvalid && m_axi_arready) begin
         outstanding[m_axi_arid[1:0]]++;
         outstanding_all++;
-        if (outstanding[m_axi_arid[1:0]] > int'(cfg_class_limit[9*m_axi_arid[1:0]+:9]))
-          $error(
-              "HBM: class %0d has %0d outstanding, limit %0d",
-              m_axi_arid[1:0],
-              outstanding[m_axi_arid[1:0]],
-              cfg_class_limit[9*m_axi_arid[1:0]+:9]
-          );
       end
       if (m_axi_bvalid && m_axi_bready) begin
         outstanding[m_axi_bid[1:0]]--;
