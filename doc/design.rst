@@ -355,7 +355,11 @@ emitter, a read tracker and a write tracker. The splitters cut bursts into
 pieces at once and never wait for earlier pieces of the same ID. The emitter
 writes one message at a time into the source queue of the piece's class and
 takes the piece's tag with its header row. A write piece's class is its QoS
-class unless its ID has writes outstanding (see below).
+class unless its ID has writes outstanding (see below). The header takes the
+port's ``PORT_WEIGHT`` byte and ``DIE_ID`` from flops that load every cycle
+except while a row waits for its source, so a register write never changes a
+presented row and reaches the next header one cycle later. The inbound
+bridge's emitters hold ``DIE_ID`` the same way.
 
 The response consumer (``tbl_axi_out_rsp``) is shared by the four ports and
 has one module per pipeline stage:
@@ -545,12 +549,24 @@ transaction index (two for a two-beat read), keeps per-class counts against
 ``CLASS_LIMIT``, and links the transactions of each HBM ID and direction into
 a list, so responses are matched in the order each ID was issued. The R and B
 channels are registered before the ID selects a list, and ``CLASS_LIMIT`` is
-registered before it is compared, so a new limit applies one cycle later.
+registered before it is compared, so a new limit applies one cycle later. The
+bursts already counted against the old limit (those in the issue queue and the
+open write bursts, which reserve at opening) are issued as they are, because
+a presented address cannot be withdrawn and a queued one is not checked again.
+
+Each transaction keeps a 2-bit code per beat: the first beat's code is written
+to both halves, and a second beat's code replaces the high half. A one-beat
+burst then answers for either half of the block, and every message of a
+two-beat burst takes the code of the halves its data slots lie in.
 
 ``tbl_axi_in_rsp`` writes read beats into the staging RAM at the row of their
 transaction index (``tbl_axi_in_rsp_stage``), picks one list per cycle whose
 oldest transaction has completed, reads its descriptor
-(``tbl_axi_in_rsp_desc``) and hands it to the emitter of its class.
+(``tbl_axi_in_rsp_desc``) and hands it to the emitter of its class. The emitter
+carries both beat codes with the transaction, and the row builder picks a
+message's code from its start slot and length, the larger of the two when the
+message crosses slot 8. A write burst has one B code, which every message of
+the burst takes.
 
 Merging
 ~~~~~~~

@@ -591,8 +591,12 @@ Counters are 32 bits and saturate. Any write to a counter clears it, whatever
 its data and strobes, and an event in the same cycle counts as one. An event
 wins over a write-one-to-clear of its interrupt bit in the same cycle. A weight
 of 0 is taken as 1. Weights, caps and limits may be changed while traffic runs and
-take effect within a few cycles. The link reads ``INIT_QUIET`` when
-initialization starts.
+take effect within a few cycles. A lowered ``CLASS_LIMIT[c]`` holds back every
+HBM transaction of class ``c`` that the bridge takes on from the second cycle
+after the write. The transactions of the class that it had already taken on,
+at most eight (four queued for HBM and four open write bursts), are still
+issued, and an address once presented to HBM stays presented until it is taken.
+The link reads ``INIT_QUIET`` when initialization starts.
 
 Interrupts
 ~~~~~~~~~~
@@ -637,6 +641,11 @@ malformed header or slot kinds  receiver resynchronizes at the next header      
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
+
+An HBM read answers each 128-byte beat with its own code. A read request merged
+with others into one HBM burst takes the code of the beats its data lies in, and
+the larger code when its data lies in both. A merged write request takes the
+burst's B code, because HBM gives one code per write burst.
 
 At a link failure or a peer reset, a piece whose response has reached the
 receive buffer before the flush is returned with its data and status, and every
