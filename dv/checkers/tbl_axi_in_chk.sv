@@ -204,9 +204,10 @@ module tbl_axi_in_chk (
 
       // Outstanding transactions, overall and per class. A lowered limit applies to the
       // addresses first presented LIMIT_LAG cycles after it, except the transactions that
-      // the bridge had taken on before: at most four in the issue queue and four open
-      // write bursts, all gone once both are empty. An address once presented is never
-      // withdrawn, so only first presentations are judged.
+      // the bridge had taken on before, at most four in the issue queue and four open
+      // write bursts. A closed write can sit between the parser and the issue queue, so
+      // the allowance is kept until used. An address once presented is never withdrawn,
+      // so only first presentations are judged.
       for (int c = 0; c < 4; c++) begin
         int lim;
         int first;
@@ -214,7 +215,6 @@ module tbl_axi_in_chk (
         for (int k = 0; k <= LIMIT_LAG; k++)
         if (int'(limit_hist[k][c]) > lim) lim = int'(limit_hist[k][c]);
         if (int'(limit_hist[0][c]) < int'(limit_hist[1][c])) accepted[c] = ACCEPTED_MAX;
-        else if (iq_cnt == 4'd0 && bu_open == 4'd0) accepted[c] = 0;
         first = 0;
         if (m_axi_awvalid && !aw_wait_q && m_axi_awid[1:0] == 2'(c)) first++;
         if (m_axi_arvalid && !ar_wait_q && m_axi_arid[1:0] == 2'(c)) first++;
