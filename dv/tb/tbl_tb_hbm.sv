@@ -56,11 +56,11 @@ module tbl_tb_hbm #(
     bit          last;
   } hbeat_t;
 
-  bit     [511:0] mem               [bit          [41:0]];
+  bit     [511:0] mem               [bit                          [41:0]];
   hreq_t          aw_q              [         $];
   hbeat_t         w_q               [         $];
-  hreq_t          b_pend            [NUM_HBM_ID]          [$];
-  hreq_t          r_pend            [NUM_HBM_ID]          [$];
+  hreq_t          b_pend            [NUM_HBM_ID]                          [$];
+  hreq_t          r_pend            [NUM_HBM_ID]                          [$];
   int             w_beat = 0;
   hreq_t          r_cur;
   int             r_beat = 0;
@@ -72,6 +72,15 @@ module tbl_tb_hbm #(
 
   // Hold AWREADY low while the W channel keeps taking beats, set by a test
   bit             hold_aw = 1'b0;
+
+  // Hold ARREADY low, set by a test
+  bit             hold_ar = 1'b0;
+
+  // Response code of the R beat at each 128 B address, set by a test; OKAY where absent
+  bit     [  1:0] beat_resp         [bit                          [40:0]];
+
+  // Transactions of each class taken and not yet answered
+  int             class_active      [         4] = '{default: 0};
 
   initial begin
     rng = rng_seed(200 + INST);
@@ -184,6 +193,12 @@ module tbl_tb_hbm #(
     return {read_line(a + 48'd64), read_line(a)};
   endfunction
 
+  function automatic bit [1:0] beat_code(hreq_t req, int n);
+    bit [47:0] a;
+    a = beat_addr(req.addr, req.len, req.size, req.burst, n);
+    return beat_resp.exists(a[47:7]) ? beat_resp[a[47:7]] : RESP_OKAY;
+  endfunction
+
   // Pick a ready ID at random, in order within each ID
   function automatic int pick_ready(bit is_read);
     int start, id;
@@ -217,11 +232,13 @@ module tbl_tb_hbm #(
         r_pend[i].delete();
       end
       w_beat = 0;
+      class_active = '{default: 0};
       hstat[INST].active = 0;
       hstat[INST].pending = 0;
     end else begin
       if (awvalid && awready) begin
         check_burst("write", awid, awaddr, awlen, awsize, awburst);
+        class_active[awid[1:0]]++;
         req = '{awid, awaddr, awlen, awsize, awburst, 0};
         aw_q.push_back(req);
         hstat[INST].wr_bursts++;
@@ -232,6 +249,7 @@ module tbl_tb_hbm #(
       end
       if (arvalid && arready) begin
         check_burst("read", arid, araddr, arlen, arsize, arburst);
+        class_active[arid[1:0]]++;
         req = '{arid, araddr, arlen, arsize, arburst, due_cycle()};
         r_pend[arid].push_back(req);
         hstat[INST].rd_bursts++;
@@ -253,7 +271,7 @@ module tbl_tb_hbm #(
       hstat[INST].pending = pending();
       awready <= (pick(100) < hcfg[INST].ready_pct) && !hold_aw;
       wready  <= (pick(100) < hcfg[INST].ready_pct);
-      arready <= (pick(100) < hcfg[INST].ready_pct);
+      arready <= (pick(100) < hcfg[INST].ready_pct) && !hold_ar;
     end
   end
 
@@ -265,6 +283,7 @@ module tbl_tb_hbm #(
     end else begin
       if (bvalid && bready) begin
         void'(b_pend[bid].pop_front());
+        class_active[bid[1:0]]--;
         hstat[INST].active--;
       end
       if (!bvalid || bready) begin
@@ -293,6 +312,7 @@ module tbl_tb_hbm #(
         if (r_beat == int'(r_cur.len)) begin
           void'(r_pend[r_cur.id].pop_front());
           r_busy = 1'b0;
+          class_active[r_cur.id[1:0]]--;
           hstat[INST].active--;
         end else begin
           r_beat++;
@@ -311,7 +331,7 @@ module tbl_tb_hbm #(
           rvalid <= 1'b1;
           rid <= r_cur.id;
           rdata <= read_beat(r_cur, r_beat);
-          rresp <= RESP_OKAY;
+          rresp <= beat_code(r_cur, r_beat);
           rlast <= (r_beat == int'(r_cur.len));
         end else begin
           rvalid <= 1'b0;

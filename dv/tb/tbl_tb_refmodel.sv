@@ -718,6 +718,9 @@ package tbl_tb_ref;
            ));
     a = beat_addr(t.addr, t.len, t.size, t.burst, n);
     if ((lenient || t.end_slverr || t.all_slverr) && resp == RESP_SLVERR) bad = 0;
+
+    // Leave the data of an HBM error response unchecked, which no rule defines
+    else if (!t.is_fixed && t.exp_resp != RESP_OKAY) bad = 0;
     else bad = beat_errors(m, t, n, data);
     if (bad != 0) begin
       fail($sformatf(
