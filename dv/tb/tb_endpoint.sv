@@ -1972,6 +1972,7 @@ module tb_endpoint;
 
   `include "dv/tb/tbl_tb_iso_tests.svh"
   `include "dv/tb/tbl_tb_bridge_tests.svh"
+  `include "dv/tb/tbl_tb_ep_fault_tests.svh"
 
   initial begin
     int value;
@@ -2036,7 +2037,7 @@ module tb_endpoint;
       "init_ack_first_seen": txns = 150;
       "first_data_flit_lost": txns = 150;
       "reserved_pool_two_ports": txns = 60;
-      default: if (!iso_setup()) void'(bridge_setup());
+      default: if (!iso_setup() && !bridge_setup()) void'(fault_setup());
     endcase
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -2094,6 +2095,18 @@ module tb_endpoint;
   `TBL_TEST("write_four_ports_alternate", test_write_alternate(txns))
   `TBL_TEST("read_unmerged_one_port", test_read_stream(64, 256, bridge_ports(), txns))
   `TBL_TEST("read_wait_bound", test_read_wait_bound())
+  `TBL_TEST("weight_zero_port", test_fault_weights(32'h0101_0100, 32'h0101_0101, 128, 1'b0, 3000,
+                                                   16000))
+  `TBL_TEST("weight_equal_ports", test_fault_weights(32'h0101_0101, 32'h0101_0101, 256, 1'b0, 3000,
+                                                     16000))
+  `TBL_TEST("weight_ratio_ports", test_fault_weights(32'h2010_0804, 32'h0101_0101, 256, 1'b0, 3000,
+                                                     16000))
+  `TBL_TEST("weight_ratio_vcs", test_fault_weights(32'h0101_0101, 32'h2010_0804, 256, 1'b1, 3000,
+                                                   30000))
+  `TBL_TEST("merged_read_status", test_fault_merged_status(txns))
+  `TBL_TEST("restart_under_responses", test_fault_restart(8, txns))
+  `TBL_TEST("class_limit_lowered", test_fault_class_limit())
+  `TBL_TEST("weight_rewrite_traffic", test_fault_weight_rewrite(txns, 600))
   `TBL_TEST_UNKNOWN
 
 endmodule
