@@ -35,6 +35,12 @@ module tbl_tb_channel #(
   bit     [  2047:0] forge_delta;
   bit                credit_seen = 1'b0;
 
+  // Flit rewrite state
+  bit                hook_have_beat0 = 1'b0;
+  int                hook_ptr0;
+  bit     [  1023:0] hook_beat0;
+  int                malform_left = 0;
+
   // Sender state seen at the transmit side
   bit     [2047:128] sent_payload              [ 1024];
   bit     [    29:0] sent_kinds                [ 1024];
@@ -135,7 +141,12 @@ module tbl_tb_channel #(
       return;
     end
 
-    if (kind_type == 3'd3) check_sync(flit);
+    if (kind_type == 3'd3) begin
+      for (int i = 0; i < 16; i++)
+      sync_freed[DIR][i] = (i < 8) ? flit[128+16*i+:13] : flit[256+16*(i-8)+:13];
+      cstat[DIR].syncs_seen++;
+      check_sync(flit);
+    end
 
     // Count credit flits sent during a replay or right after it
     if (kind_type == 3'd2 && (in_replay || flits_since_replay < 4)) cstat[DIR].credit_near_replay++;
@@ -294,6 +305,85 @@ module tbl_tb_channel #(
     if (writes == 3) cstat[DIR].three_write_flits++;
   endfunction
 
+  function automatic bit rewrite_wanted();
+    return ccfg[DIR].resize_init || ccfg[DIR].swap_pool_vcs != 0 || ccfg[DIR].malform_armed ||
+        malform_left > 0;
+  endfunction
+
+  // Swap the two counts of a (VC, pool) pair in a credit or sync flit
+  function automatic void swap_pair_fields(inout bit [2047:0] flit, input int low, input int high,
+                                           input int width);
+    bit [12:0] reserved, shared;
+    for (int b = 0; b < width; b++) begin
+      reserved[b] = flit[low+b];
+      shared[b]   = flit[high+b];
+    end
+    for (int b = 0; b < width; b++) begin
+      flit[low+b]  = shared[b];
+      flit[high+b] = reserved[b];
+    end
+  endfunction
+
+  // Apply the test's rewrites to one flit and say whether it changed
+  function automatic bit [2047:0] rewrite(bit [2047:0] flit, output bit changed);
+    bit [2047:0] original;
+    bit [127:0] header;
+    bit [2:0] kind_type;
+    bit [12:0] field;
+    original  = flit;
+    kind_type = flit[2:0];
+
+    // Advertise other buffer sizes in init flits
+    if (kind_type == 3'd4 && ccfg[DIR].resize_init) begin
+      for (int v = 0; v < 8; v++) flit[128+16*v+:16] = 16'(ccfg[DIR].init_reserved[v]);
+      flit[256+:16] = 16'(ccfg[DIR].init_shared);
+    end
+
+    // Swap the pools of the chosen VCs in headers and in every credit field
+    if (ccfg[DIR].swap_pool_vcs != 0) begin
+      if (kind_type == 3'd1)
+        for (int s = 1; s < 16; s++)
+        if (flit[64+2*(s-1)+:2] == 2'd1 && ccfg[DIR].swap_pool_vcs[flit[128*s+2+:3]])
+          flit[128*s+5] = ~flit[128*s+5];
+      if (kind_type == 3'd0 || kind_type == 3'd1)
+        for (int f = 0; f < 2; f++) begin
+          field = flit[32+13*f+:13];
+          if (field[0] && ccfg[DIR].swap_pool_vcs[field[3:1]]) flit[32+13*f+4] = ~field[4];
+        end
+      for (int v = 0; v < 8; v++) begin
+        if (!ccfg[DIR].swap_pool_vcs[v]) continue;
+        if (kind_type == 3'd2) swap_pair_fields(flit, 128 + 16 * v, 128 + 16 * v + 8, 8);
+        if (kind_type == 3'd3 && v < 4) swap_pair_fields(flit, 128 + 32 * v, 128 + 32 * v + 16, 13);
+        if (kind_type == 3'd3 && v >= 4)
+          swap_pair_fields(flit, 256 + 32 * (v - 4), 256 + 32 * (v - 4) + 16, 13);
+      end
+    end
+
+    // Make one marked message malformed: its header, then the kind of one later slot
+    if (kind_type == 3'd1 && (ccfg[DIR].malform_armed || malform_left > 0)) begin
+      for (int s = 1; s < 16; s++) begin
+        if (flit[64+2*(s-1)+:2] == 2'd0) continue;
+        if (malform_left > 0) begin
+          malform_left--;
+          if (malform_left == 0) flit[64+2*(s-1)+:2] = 2'd3;
+          continue;
+        end
+        header = flit[128*s+:128];
+        if (ccfg[DIR].malform_armed && flit[64+2*(s-1)+:2] == 2'd1 &&
+            header[4:2] == ccfg[DIR].malform_vc && header[23:14] == ccfg[DIR].malform_tag) begin
+          flit[128*s+6+:5] = ccfg[DIR].malform_data;
+          flit[128*s+11] = ccfg[DIR].malform_partial;
+          ccfg[DIR].malform_armed = 1'b0;
+          malform_left = ccfg[DIR].malform_strobe_at;
+          cstat[DIR].malformed++;
+        end
+      end
+    end
+
+    changed = flit != original;
+    return flit;
+  endfunction
+
   // Monitor the sent beats
   always @(posedge clk) begin
     // Drop a half-sent flit when the sender is reset between its beats
@@ -390,6 +480,28 @@ module tbl_tb_channel #(
     if (keep && drop_left >= 0) keep = 1'b0;
     if (keep && corrupt_flit && drop_left < 0 && corrupt_beat == !tx_sof)
       data[corrupt_bit] = ~data[corrupt_bit];
+
+    // Rewrite a whole flit once its beat 1 is here, with a good CRC, while beat 0 waits
+    if (tx_valid && tx_ready && tx_sof) begin
+      hook_have_beat0 = keep && !corrupt_flit;
+      hook_ptr0 = wr_ptr;
+      hook_beat0 = data;
+    end else if (tx_valid && tx_ready && hook_have_beat0) begin
+      bit [2047:0] flit;
+      bit changed;
+      hook_have_beat0 = 1'b0;
+      if (keep && rewrite_wanted()) begin
+        flit = rewrite({data, hook_beat0}, changed);
+        if (changed) begin
+          if ((wr_ptr + DEPTH - hook_ptr0) % DEPTH >= ccfg[DIR].latency)
+            format_error("beat 0 of a rewritten flit already left the channel");
+          flit[96+:32] = flit_crc(flit);
+          ring[hook_ptr0] <= {1'b1, 1'b0, flit[1023:0]};
+          data = flit[2047:1024];
+          cstat[DIR].rewritten++;
+        end
+      end
+    end
     ring[wr_ptr] <= {tx_sof, 1'b0, data};
     ring_valid[wr_ptr] <= keep;
     stamp[wr_ptr] <= cycle;

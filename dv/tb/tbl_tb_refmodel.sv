@@ -114,6 +114,16 @@ package tbl_tb_ref;
     bit drop_init_open;
     int drop_after_credit;
     bit [7:0] corrupt_next_of;
+    bit [7:0] swap_pool_vcs;
+    bit resize_init;
+    bit [7:0][12:0] init_reserved;
+    bit [12:0] init_shared;
+    bit malform_armed;
+    bit [2:0] malform_vc;
+    bit [9:0] malform_tag;
+    bit [4:0] malform_data;
+    bit malform_partial;
+    int malform_strobe_at;
   } chan_cfg_t;
 
   typedef struct packed {
@@ -149,6 +159,9 @@ package tbl_tb_ref;
     int             credit_drops;
     int             weights_checked;
     int             weight_errors;
+    int             rewritten;
+    int             malformed;
+    int             syncs_seen;
   } chan_stat_t;
 
   master_cfg_t mcfg[NUM_MASTER];
@@ -202,6 +215,16 @@ package tbl_tb_ref;
     c.forge_sync = 0;
     c.drop_init_open = 1'b0;
     c.drop_after_credit = 0;
+    c.swap_pool_vcs = 8'h00;
+    c.resize_init = 1'b0;
+    c.init_reserved = '0;
+    c.init_shared = 13'd0;
+    c.malform_armed = 1'b0;
+    c.malform_vc = 3'd0;
+    c.malform_tag = 10'd0;
+    c.malform_data = 5'd0;
+    c.malform_partial = 1'b0;
+    c.malform_strobe_at = 0;
     return c;
   endfunction
 
@@ -231,6 +254,9 @@ package tbl_tb_ref;
 
   // Slots of new data flits per sending instance and (VC, pool), modulo 8,192
   bit [12:0] credit_sent[NUM_INST][16];
+
+  // Freed counts of the last sync flit each instance sent
+  bit [12:0] sync_freed[NUM_INST][16];
   longint credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // Outstanding transactions per (master, ID) in request order
