@@ -21,6 +21,7 @@ package tbl_tb_sw_ref;
     int nslots;
     int serial;
     bit may_lose;
+    bit withheld;
     longint accept_cycle;
   } msg_t;
 
@@ -61,6 +62,10 @@ package tbl_tb_sw_ref;
 
   // Expected messages, indexed by the sending instance and VC
   msg_t exp_q[NUM_INST][NUM_VC][$];
+
+  // Messages built by a test, sent ahead of the random ones
+  msg_t force_q[NUM_INST][NUM_VC][$];
+  int withheld[NUM_INST][NUM_VC];
 
   // Progress and measured counts, indexed by the sending instance and VC
   int generated[NUM_INST][NUM_VC];
@@ -172,6 +177,7 @@ package tbl_tb_sw_ref;
     cover_strobe[nstrb]++;
     cover_beats[(m.nslots+BEAT_SLOTS-1)/BEAT_SLOTS]++;
     m.may_lose = 1'b0;
+    m.withheld = 1'b0;
     m.serial = generated[inst][vc];
     m.accept_cycle = -1;
     return m;
@@ -189,9 +195,11 @@ package tbl_tb_sw_ref;
   endfunction
 
   // Record a message the link took whole
+  // A withheld message is one the channel makes malformed, so the peer must not deliver it
   function automatic void msg_taken(int inst, int vc, msg_t m);
     m.accept_cycle = cycle;
-    exp_q[inst][vc].push_back(m);
+    if (m.withheld) withheld[inst][vc]++;
+    else exp_q[inst][vc].push_back(m);
     accepted[inst][vc]++;
   endfunction
 

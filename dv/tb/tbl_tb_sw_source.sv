@@ -76,8 +76,15 @@ module tbl_tb_sw_source #(
       tx_stall[INST][VC]++;
     end
 
-    // Take the next message
-    if (!have_msg && scfg[INST][VC].go && generated[INST][VC] < scfg[INST][VC].target) begin
+    // Take the next message, a test's own first
+    if (!have_msg && force_q[INST][VC].size() > 0) begin
+      current = force_q[INST][VC].pop_front();
+      current.serial = generated[INST][VC];
+      generated[INST][VC]++;
+      have_msg = 1'b1;
+      beat = 0;
+      present();
+    end else if (!have_msg && scfg[INST][VC].go && generated[INST][VC] < scfg[INST][VC].target) begin
       current = make_msg(rng, INST, VC, scfg[INST][VC]);
       generated[INST][VC]++;
       have_msg = 1'b1;
