@@ -1181,3 +1181,82 @@ A figure that misses its target is printed as ``MISS`` and does not fail the
 test. Data, order, framing, reset and protocol checks fail it. You can change
 the number of messages per VC with ``+msgs=N`` and the measured window with
 ``+window=N``.
+
+Faults from the peer
+~~~~~~~~~~~~~~~~~~~~
+
+Some receive cases need a peer that sends what the design never sends. The
+channel model makes them by rewriting flits of one direction in flight. It
+holds beat 0 of a flit until beat 1 has passed, applies the rewrite to the
+whole flit and computes its CRC again, so the receiver sees a good flit. Every
+rewrite is off unless a test turns it on:
+
+* A malformed message: the first header of a given VC and tag gets another
+  data-slot count and partial bit, and one later slot of the message can be
+  marked as a strobe slot. The slot count on the wire stays that of the message
+  sent, so the flit stays within the credits.
+* Other buffer sizes in the init flits, so that the sender's credits exceed
+  the receiver's buffer.
+* The pools of chosen VCs swapped in headers and in every credit field, delta,
+  credit flit and sync flit alike. The sender then charges one pool while the
+  receiver charges the other, and each side's credit counts stay consistent
+  with its own view.
+
+The fault tests use messages that the test builds, with a fixed shape per VC,
+in place of the sources' random ones, and run at L = 20. A weight share must
+be within 3% of its weight's part, relative to that part, as in
+``sw_uc4_weights``, and a weight of 0 counts as 1. Unlike the figures above, a
+miss fails these tests.
+
+=============================  =================================================================
+Test                           Scenario and checks
+=============================  =================================================================
+``sw_weight_zero_vc2``         VCs 0 to 3 kept full with 10-slot write requests,
+                               ``VC_WEIGHT_LO`` 0x01000101, slots counted at the peer over
+                               6,000 cycles after 2,000 of warm-up: 25% each
+``sw_weight_zero_vc1``         the same with 0x01010001
+``sw_weight_zero_vc6``         VCs 4 to 7 kept full with 10-slot read responses,
+                               ``VC_WEIGHT_HI`` 0x01000101: 25% each
+``sw_weight_equal_17``         VCs 0 to 3 at weight 1 with 17-slot write requests, 40,000
+                               cycles: 25% each
+``sw_weight_64``               ``VC_WEIGHT_LO`` 0x40404040, 10-slot messages: 25% each
+``sw_weight_100_200_50_25``    ``VC_WEIGHT_LO`` 0x1932C864, 10-slot messages: 26.67, 53.33,
+                               13.33 and 6.67%
+``sw_weight_3_2``              VCs 0 and 1 at 3 and 2, 10-slot messages, 20,000 cycles: 60 and
+                               40%
+``sw_weight_128_1_fill``       VC 0 at 128 and VC 1 at 1, 5-slot messages, 20,000 cycles. One
+                               stream fills at most two thirds of the link, so at least 90% of
+                               the flit capacity must be used
+``sw_malformed_length``        a read response whose header asks for 6 data slots, with 2
+                               behind it and then the header of a good 5-slot message
+``sw_malformed_strobe_extra``  a partial write request of 4 data slots with 2 strobe slots
+``sw_malformed_strobe_full``   a full write request of 3 data slots with a strobe slot
+``sw_malformed_strobe_short``  a partial write request of 10 data slots with 1 strobe slot
+``sw_rx_overrun``              instance 1 holds the ready of VCs 6 and 7 while instance 0 sends
+                               411 and 88 messages of 17 slots on them, charged to the shared
+                               pool at the receiver (8,483 slots against 8,192), then releases
+                               them
+``sw_restart_flush``           instance 0 sends 9- to 17-slot messages at half the link rate to
+                               sinks that are always ready, and ``LINK_CTRL`` bit 0 is written on
+                               a random instance every 800 to 1,600 cycles, with ``INIT_QUIET``
+                               at 128
+``sw_cap_lowered``             VC 2 of instance 1 stops while instance 0 sends 60 messages of 17
+                               slots on it, then ``VC_CAP[2]`` of instance 0 is set to 100
+=============================  =================================================================
+
+Each malformed case is followed at once by a good 5-slot message on the same
+VC. The receiver must count ``CNT_PROTOCOL`` = 1, deliver the good message
+alone, and free the malformed message's slots, so that the next sync flit
+reports every slot sent on every (VC, pool) pair as freed.
+
+In ``sw_rx_overrun`` every message delivered must be one that was sent, in
+order and whole. At least 18 messages cannot fit the buffer, and at most the 55
+messages past the shared pool (444 of 17 slots fit its 7,552) may be dropped.
+``CNT_PROTOCOL`` must count every dropped message and at most the 55.
+
+In ``sw_restart_flush`` the sinks check the framing of every beat, the
+messages each side took before its flush may be lost, and every later one must
+arrive in order. In ``sw_cap_lowered`` no slot of VC 2 may be sent while the
+peer holds VC 2's messages, and after the release every shared grant on VC 2
+must keep the sender's shared slots in use within the cap of 100. Every test
+fails on any bound assertion.

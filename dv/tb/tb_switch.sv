@@ -1349,6 +1349,8 @@ module tb_switch;
              reset_cycles_checked);
   endtask
 
+  `include "dv/tb/tbl_tb_sw_fault_tests.svh"
+
   initial begin
     rst_n[0] = 1'b1;
     rst_n[1] = 1'b1;
@@ -1411,6 +1413,27 @@ module tb_switch;
   `TBL_TEST("sw_reset_midtraffic", test_reset_midtraffic())
   `TBL_TEST("sw_reset_first_cycle", test_reset_first_cycle())
   `TBL_TEST("sw_reset_open_msg", test_reset_open_msg())
+  `TBL_TEST("sw_weight_zero_vc2", test_fault_weights(8'h0F, 32'h0100_0101, 32'h0101_0101, 9, 2000,
+                                                     6000))
+  `TBL_TEST("sw_weight_zero_vc1", test_fault_weights(8'h0F, 32'h0101_0001, 32'h0101_0101, 9, 2000,
+                                                     6000))
+  `TBL_TEST("sw_weight_zero_vc6", test_fault_weights(8'hF0, 32'h0101_0101, 32'h0100_0101, 9, 2000,
+                                                     6000))
+  `TBL_TEST("sw_weight_equal_17", test_fault_weights(8'h0F, 32'h0101_0101, 32'h0101_0101, 16, 2000,
+                                                     40000))
+  `TBL_TEST("sw_weight_64", test_fault_weights(8'h0F, 32'h4040_4040, 32'h0101_0101, 9, 2000, 40000))
+  `TBL_TEST("sw_weight_100_200_50_25", test_fault_weights(8'h0F, 32'h1932_C864, 32'h0101_0101, 9,
+                                                          2000, 40000))
+  `TBL_TEST("sw_weight_3_2", test_fault_weights(8'h03, 32'h0101_0203, 32'h0101_0101, 9, 2000, 20000
+            ))
+  `TBL_TEST("sw_weight_128_1_fill", test_fault_fill(32'h0101_0180, 4, 2000, 20000))
+  `TBL_TEST("sw_malformed_length", test_malformed(1))
+  `TBL_TEST("sw_malformed_strobe_extra", test_malformed(2))
+  `TBL_TEST("sw_malformed_strobe_full", test_malformed(3))
+  `TBL_TEST("sw_malformed_strobe_short", test_malformed(4))
+  `TBL_TEST("sw_rx_overrun", test_overrun())
+  `TBL_TEST("sw_restart_flush", test_restart_flush(16))
+  `TBL_TEST("sw_cap_lowered", test_cap_lowered())
   `TBL_TEST_UNKNOWN
 
 endmodule
