@@ -49,6 +49,7 @@ module tb_tx_packer;
   localparam int MIX_W16 = 4;
   localparam int MIX_RD_REQ = 5;
   localparam int MIX_RD_WR = 6;
+  localparam int MIX_FIXED = 7;
 
   // Response lengths of the read requests of the four ports (the four request VCs
   // in the switch build). Under weights 1:1:2:4 the shares of response data then
@@ -177,6 +178,7 @@ module tb_tx_packer;
   bit weight_toggle = 1'b0;
   logic [63:0] vc_weight = {8{8'd1}};
   logic [31:0] port_weight = {4{8'd1}};
+  int fixed_len = 4;
 
   // Build a message for a source
   function automatic tb_msg new_msg(input int s);
@@ -210,6 +212,10 @@ module tb_tx_packer;
       MIX_RD_REQ: begin
         m.op = OP_RD_REQ;
         rlen = RD_REQ_RLEN[rd_group];
+      end
+      MIX_FIXED: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = fixed_len;
       end
       // Reads and writes of 64 to 256 B, half of the messages one slot long
       MIX_RD_WR: begin
@@ -315,6 +321,7 @@ module tb_tx_packer;
   endtask
 
   // Credit tracker model
+  bit ret_held[NVC];
   int used_res[NVC];
   int used_sh[NVC];
   int cap_now[NVC];
@@ -371,7 +378,7 @@ module tb_tx_packer;
 
     // Return credits that are due
     for (int i = ret_due_q.size() - 1; i >= 0; i--) begin
-      if (ret_due_q[i] <= cycle) begin
+      if (ret_due_q[i] <= cycle && !ret_held[ret_vc_q[i]]) begin
         if (ret_pool_q[i] == 0) used_res[ret_vc_q[i]] -= ret_cnt_q[i];
         else used_sh[ret_vc_q[i]] -= ret_cnt_q[i];
         ret_due_q.delete(i);
@@ -668,6 +675,239 @@ module tb_tx_packer;
     check(!pk_flit_valid && pk_debit_valid == 2'b00, "flit or debit right after a flush");
   endtask
 
+  // Shares of a set of saturated sources against their weights, and the link
+  // use, which must reach 90% while they wait. A weight of 0 counts as 1, as the
+  // registers define it.
+  int case_srcs[4];
+  int case_weights[4];
+
+  task automatic check_weighted(input string name, input int count);
+    int total = 0;
+    int weight_sum = 0;
+    real share, want;
+    for (int i = 0; i < count; i++) begin
+      total += stat_src_slots[case_srcs[i]];
+      weight_sum += (case_weights[i] == 0) ? 1 : case_weights[i];
+    end
+    for (int i = 0; i < count; i++) begin
+      share = percent(stat_src_slots[case_srcs[i]], total);
+      want  = 100.0 * real'((case_weights[i] == 0) ? 1 : case_weights[i]) / real'(weight_sum);
+      $display(
+          "tb_tx_packer: %s source %0d weight %0d: %0d slots, share %0.2f%% (weight share %0.2f%%)",
+          name, case_srcs[i], case_weights[i], stat_src_slots[case_srcs[i]], share, want);
+      check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
+            "%s: source %0d share %0.2f%% is not within 3%% of %0.2f%%",
+            name,
+            case_srcs[i],
+            share,
+            want
+            ));
+    end
+    $display("tb_tx_packer: %s: %0d payload slots in %0d link slots (%0.2f%%)", name, stat_slots,
+             15 * stat_ready, percent(stat_slots, 15 * stat_ready));
+    check(percent(stat_slots, 15 * stat_ready) >= 90.0, $sformatf(
+          "%s: %0.2f%% of the link used, under 90%%", name, percent(stat_slots, 15 * stat_ready)));
+  endtask
+
+  // Weighted cases: sources kept full with one message size, the shares counted
+  // over a window after a warm-up
+  string case_name;
+  int case_data_slots;
+  int case_count;
+  bit case_by_port;
+  int case_warm;
+  int case_window;
+  bit case_capped;
+
+  task automatic set_case(input string name, input int data_slots, input int count, input int src0,
+                          input int src1, input int src2, input int src3, input int weight0,
+                          input int weight1, input int weight2, input int weight3,
+                          input bit by_port, input int warm, input int window);
+    case_name = name;
+    case_data_slots = data_slots;
+    case_count = count;
+    case_srcs[0] = src0;
+    case_srcs[1] = src1;
+    case_srcs[2] = src2;
+    case_srcs[3] = src3;
+    case_weights[0] = weight0;
+    case_weights[1] = weight1;
+    case_weights[2] = weight2;
+    case_weights[3] = weight3;
+    case_by_port = by_port;
+    case_warm = warm;
+    case_window = window;
+  endtask
+
+  // A capped case has a first source that cannot carry its weight share
+  task automatic pick_case(input int c);
+    case_capped = 1'b0;
+    if (SWITCH_BUILD) begin
+      case (c)
+        0: set_case("VC 2 at weight 0", 9, 4, 0, 1, 2, 3, 1, 1, 0, 1, 1'b0, 2000, 6000);
+        1: set_case("VC 1 at weight 0", 9, 4, 0, 1, 2, 3, 1, 0, 1, 1, 1'b0, 2000, 6000);
+        2: set_case("VC 6 at weight 0", 9, 4, 4, 5, 6, 7, 1, 1, 0, 1, 1'b0, 2000, 6000);
+        3: set_case("equal weights, 17-slot", 16, 4, 0, 1, 2, 3, 1, 1, 1, 1, 1'b0, 2000, 40000);
+        4: set_case("weights 64", 9, 4, 0, 1, 2, 3, 64, 64, 64, 64, 1'b0, 2000, 40000);
+        5: set_case("weights 100:200:50:25", 9, 4, 0, 1, 2, 3, 100, 200, 50, 25, 1'b0, 2000, 40000);
+        6:
+        set_case("weights 100:200:50:25, 5-slot", 4, 4, 0, 1, 2, 3, 100, 200, 50, 25, 1'b0, 2000,
+                 40000);
+        7: set_case("weights 3:2", 9, 2, 0, 1, 0, 0, 3, 2, 0, 0, 1'b0, 2000, 20000);
+        8: begin
+          set_case("weights 128:1, 5-slot", 4, 2, 0, 1, 0, 0, 128, 1, 0, 0, 1'b0, 2000, 20000);
+          case_capped = 1'b1;
+        end
+        9: begin
+          set_case("weights 128:1:1, 5-slot", 4, 3, 0, 1, 2, 0, 128, 1, 1, 0, 1'b0, 2000, 20000);
+          case_capped = 1'b1;
+        end
+        default: begin
+          set_case("weights 200:1:1:1", 9, 4, 0, 1, 2, 3, 200, 1, 1, 1, 1'b0, 2000, 20000);
+          case_capped = 1'b1;
+        end
+      endcase
+    end else begin
+      case (c)
+        0: set_case("port 0 at weight 0", 8, 4, 0, 4, 8, 12, 0, 1, 1, 1, 1'b1, 3000, 16000);
+        1: set_case("class 2 at weight 0", 8, 4, 0, 5, 10, 15, 1, 1, 0, 1, 1'b0, 3000, 16000);
+        2: set_case("equal port weights, 256 B", 16, 4, 0, 4, 8, 12, 1, 1, 1, 1, 1'b1, 3000, 16000);
+        3: set_case("port weights 4:8:16:32", 16, 4, 0, 4, 8, 12, 4, 8, 16, 32, 1'b1, 3000, 16000);
+        4:
+        set_case("class weights 4:8:16:32", 16, 4, 0, 5, 10, 15, 4, 8, 16, 32, 1'b0, 3000, 30000);
+        default:
+        set_case("port weights 100:200:50:25, 64 B", 4, 4, 0, 4, 8, 12, 100, 200, 50, 25, 1'b1,
+                 3000, 40000);
+      endcase
+    end
+  endtask
+
+  // Set the weights of the case and return its sources
+  function automatic bit [NSRC-1:0] apply_case_weights();
+    bit [NSRC-1:0] on = '0;
+    int byte_at;
+    vc_weight   = {8{8'd1}};
+    port_weight = {4{8'd1}};
+    for (int i = 0; i < case_count; i++) begin
+      on = on | (NSRC'(1) << case_srcs[i]);
+      if (case_by_port) begin
+        byte_at = 8 * int'(2'(SRC_PORT >> (2 * case_srcs[i])));
+        port_weight = (port_weight & ~(32'hFF << byte_at)) | (32'(case_weights[i]) << byte_at);
+      end else begin
+        byte_at   = 8 * int'(3'(SRC_VC >> (3 * case_srcs[i])));
+        vc_weight = (vc_weight & ~(64'hFF << byte_at)) | (64'(case_weights[i]) << byte_at);
+      end
+    end
+    return on;
+  endfunction
+
+  // Weighted shares of saturated sources, the link taking one flit every second cycle
+  task automatic run_weight_suite();
+    bit [NSRC-1:0] on;
+    set_pools(64, 7552, 7552);
+    ret_min = 20;
+    ret_max = 40;
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 100;
+    lc_up_toggle = 1'b0;
+    weight_toggle = 1'b0;
+    for (int c = 0; c < (SWITCH_BUILD ? 11 : 6); c++) begin
+      pick_case(c);
+      on = apply_case_weights();
+      $display("tb_tx_packer: %s: VC weights %h, port weights %h, %0d-slot messages", case_name,
+               vc_weight, port_weight, case_data_slots + 1);
+      fixed_len = case_data_slots;
+      set_traffic(MIX_FIXED, on);
+      run_phase(case_name, case_warm, case_window);
+      if (case_capped) check_capped(case_name, case_count, case_window);
+      else check_weighted(case_name, case_count);
+    end
+    vc_weight   = {8{8'd1}};
+    port_weight = {4{8'd1}};
+  endtask
+
+  // The first source of a capped case carries less than its weight share, because
+  // one row a cycle is less than the link. It must get what its stream carries,
+  // the others the rest in the ratio of their weights, and at least 90% of the
+  // link must be used.
+  task automatic check_capped(input string name, input int count, input int window);
+    int rows = (case_data_slots + 1 + 7) / 8;
+    int stream = window * (case_data_slots + 1) / rows;
+    int weight_sum = 0;
+    int rest = 0;
+    int rest_weight = 0;
+    real want, share;
+    real used = percent(stat_slots, 15 * stat_ready);
+    for (int i = 0; i < count; i++) weight_sum += case_weights[i];
+    want = real'(15 * stat_ready) * real'(case_weights[0]) / real'(weight_sum);
+    if (want > real'(stream)) want = real'(stream);
+    $display("tb_tx_packer: %s source %0d: %0d slots, its stream carries %0d, expected %0.0f",
+             name, case_srcs[0], stat_src_slots[case_srcs[0]], stream, want);
+    check(real'(stat_src_slots[case_srcs[0]]) >= 0.97 * want, $sformatf(
+          "%s: source %0d gets %0d slots, under 97%% of %0.0f",
+          name,
+          case_srcs[0],
+          stat_src_slots[case_srcs[0]],
+          want
+          ));
+    for (int i = 1; i < count; i++) begin
+      rest += stat_src_slots[case_srcs[i]];
+      rest_weight += case_weights[i];
+    end
+    for (int i = 1; i < count; i++) begin
+      share = percent(stat_src_slots[case_srcs[i]], rest);
+      want  = 100.0 * real'(case_weights[i]) / real'(rest_weight);
+      $display("tb_tx_packer: %s source %0d weight %0d: %0d slots, %0.2f%% of the rest (%0.2f%%)",
+               name, case_srcs[i], case_weights[i], stat_src_slots[case_srcs[i]], share, want);
+      check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
+            "%s: source %0d share of the rest %0.2f%% is not within 3%% of %0.2f%%",
+            name,
+            case_srcs[i],
+            share,
+            want
+            ));
+    end
+    $display("tb_tx_packer: %s: %0d payload slots in %0d link slots (%0.2f%%)", name, stat_slots,
+             15 * stat_ready, used);
+    check(used >= 90.0, $sformatf("%s: %0.2f%% of the link used, under 90%%", name, used));
+  endtask
+
+  // Stop the credit returns of VC 2 while it sends 60 messages of 17 slots, lower
+  // its cap below what it holds, keep the traffic going, then return the credits
+  task automatic run_cap_lowered();
+    int vc2_src = 2;
+    int held;
+    bit [NSRC-1:0] on = '0;
+    set_pools(0, 7552, 7552);
+    ret_min = 20;
+    ret_max = 40;
+    valid_pct = 100;
+    ready_mode = 1;
+    lc_up_toggle = 1'b0;
+    weight_toggle = 1'b0;
+    on[0] = 1'b1;
+    on[vc2_src] = 1'b1;
+    set_traffic(MIX_W17, on);
+    ret_held[2] = 1'b1;
+    $display("tb_tx_packer: phase cap lowered started at cycle %0d", cycle);
+    while (used_sh[2] < 60 * 17 && cycle < WATCHDOG_CYCLES / 2) @(posedge clk);
+    gen_on[vc2_src] = 1'b0;
+    repeat (100) @(posedge clk);
+    held = used_sh[2];
+    cfg_vc_cap[13*2+:13] <= 13'd100;
+    $display("tb_tx_packer: VC 2 holds %0d shared slots, cap lowered to 100 at cycle %0d", held,
+             cycle);
+    gen_on[vc2_src] = 1'b1;
+    repeat (2000) @(posedge clk);
+    check(used_sh[2] == held, $sformatf(
+          "cap lowered: VC 2 took %0d more slots while over its cap", used_sh[2] - held));
+    ret_held[2] = 1'b0;
+    $display("tb_tx_packer: VC 2 credits returned at cycle %0d", cycle);
+    run_phase("cap lowered", 0, 2000);
+    check(delivered_msgs > 0, "cap lowered: nothing delivered");
+  endtask
+
   int seed = 1;
   initial begin
     if ($value$plusargs("seed=%d", seed)) rng = rng ^ (64'(seed) * 64'h2545F4914F6CDD1D);
@@ -684,6 +924,20 @@ module tb_tx_packer;
     running = 1'b1;
     do_reset(5);
     @(posedge clk);
+
+    if ($test$plusargs("cap_lowered")) begin
+      run_cap_lowered();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("weights")) begin
+      run_weight_suite();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
 
     // Random traffic of every opcode and size against small pools
     set_pools(48, 120, 60);
