@@ -63,7 +63,10 @@ module tbl_tx_packer_chk #(
       if (14'(cap_q1[13*v+:13]) > cap_max) cap_max = 14'(cap_q1[13*v+:13]);
       if (14'(cap_q2[13*v+:13]) > cap_max) cap_max = 14'(cap_q2[13*v+:13]);
       if (14'(res_debit[v]) > 14'(trk_res_avail[13*v+:13])) res_ok = 1'b0;
-      if (14'(trk_sh_used[13*v+:13]) + 14'(cap_debit[v]) > cap_max) cap_ok = 1'b0;
+      // Judge only a VC debited now, since a cap lowered below what the VC
+      // holds is legal and only stops its next grants
+      if (cap_debit[v] != 6'd0 && 14'(trk_sh_used[13*v+:13]) + 14'(cap_debit[v]) > cap_max)
+        cap_ok = 1'b0;
     end
     sh_ok = 14'(sh_debit) <= 14'(trk_sh_avail);
   end
