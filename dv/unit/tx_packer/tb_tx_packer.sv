@@ -298,6 +298,7 @@ module tb_tx_packer;
       taken = src_valid[s] && src_ready[s];
       if (taken) begin
         if (src_eom[s]) begin
+          if (stat_on) stat_src_taken[s] += drv_msg[s].total;
           exp_q[s].push_back(drv_msg[s]);
           accepted_msgs++;
           drv_msg[s].born = cycle;
@@ -411,6 +412,7 @@ module tb_tx_packer;
   int stat_slots = 0;
   int stat_ready = 0;
   int stat_src_slots[NSRC];
+  int stat_src_taken[NSRC];
   int delivered_msgs = 0;
   int partial_flits = 0;
   int stat_lat_min = 0;
@@ -588,7 +590,10 @@ module tb_tx_packer;
     stat_flits3 = 0;
     stat_slots  = 0;
     stat_ready  = 0;
-    for (int s = 0; s < NSRC; s++) stat_src_slots[s] = 0;
+    for (int s = 0; s < NSRC; s++) begin
+      stat_src_slots[s] = 0;
+      stat_src_taken[s] = 0;
+    end
     stat_lat_min = 1 << 30;
     peak_sh = 0;
     peak_res0 = 0;
@@ -693,8 +698,9 @@ module tb_tx_packer;
       share = percent(stat_src_slots[case_srcs[i]], total);
       want  = 100.0 * real'((case_weights[i] == 0) ? 1 : case_weights[i]) / real'(weight_sum);
       $display(
-          "tb_tx_packer: %s source %0d weight %0d: %0d slots, share %0.2f%% (weight share %0.2f%%)",
-          name, case_srcs[i], case_weights[i], stat_src_slots[case_srcs[i]], share, want);
+          "tb_tx_packer: %s source %0d weight %0d: %0d slots, share %0.2f%% (weight share %0.2f%%), %0d slots taken into its queue",
+          name, case_srcs[i], case_weights[i], stat_src_slots[case_srcs[i]], share, want,
+          stat_src_taken[case_srcs[i]]);
       check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
             "%s: source %0d share %0.2f%% is not within 3%% of %0.2f%%",
             name,
