@@ -433,15 +433,35 @@ module tbl_tx_arb #(
     end
   end
 
-  // Quanta in slots
+  // Quanta in slots, a weight of 0 taken as 1
+  function automatic [7:0] weight_or_one;
+    input [7:0] weight;
+    begin
+      weight_or_one = {weight[7:1], weight[0] | ~|weight};
+    end
+  endfunction
+
+  // Register the weights, so the deficit sums start from flops
+  reg [63:0] vc_weight_q;
+  reg [31:0] port_weight_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc_weight_q   <= {8{8'd1}};
+      port_weight_q <= {4{8'd1}};
+    end else begin
+      vc_weight_q   <= cfg_vc_weight;
+      port_weight_q <= cfg_port_weight;
+    end
+  end
+
   reg signed [DEF_W-1:0] vc_quantum  [ 0:NVC-1];
   reg signed [DEF_W-1:0] port_quantum[0:NSRC-1];
   integer qv, qs;
   always @(*) begin
     for (qv = 0; qv < NVC; qv = qv + 1)
-    vc_quantum[qv] = $signed({2'b00, cfg_vc_weight[8*qv+:8], 4'd0});
+    vc_quantum[qv] = $signed({2'b00, weight_or_one(vc_weight_q[8*qv+:8]), 4'd0});
     for (qs = 0; qs < NSRC; qs = qs + 1)
-    port_quantum[qs] = $signed({2'b00, cfg_port_weight[8*SRC_PORT[2*qs+:2]+:8], 4'd0});
+    port_quantum[qs] = $signed({2'b00, weight_or_one(port_weight_q[8*SRC_PORT[2*qs+:2]+:8]), 4'd0});
   end
 
   // Next deficit of one level, formed with the refill and the look-ahead sum in
