@@ -102,9 +102,10 @@ order, and the grant registers gather the source, size, rows, VC and pool
 behind it. The pick lives in ``tbl_tx_arb_pick``.
 
 Deficits are kept per VC and per port within a request VC. A weight w gives a
-quantum of 16w slots. A message is charged its slots, and a read request its
-response size (one slot plus its response data). Deficits may go negative and
-are clamped at -256 slots.
+quantum of 16w slots, and a weight of 0 counts as 1. The weights are taken
+into flops first, so a new weight acts a cycle after it is written. A message
+is charged its slots, and a read request its response size (one slot plus its
+response data). Deficits may go negative and are clamped at -256 slots.
 
 The aligner fetches up to three granted rows per cycle in grant order, each from
 its own bank. Rows of one source lie in consecutive banks, so only a row of
