@@ -74,6 +74,10 @@ module tb_rx;
   logic [7:0] up_slot_eom;
   logic [1023:0] up_slots;
   logic ev_malformed;
+  logic ev_nofit;
+  logic up_abort;
+  logic [15:0] up_drop_mask;
+  logic [63:0] up_drop_cnt;
 
   tbl_link_ctrl u_link_ctrl (
       .clk             (clk),
@@ -144,7 +148,12 @@ module tb_rx;
       .up_slot_som  (up_slot_som),
       .up_slot_eom  (up_slot_eom),
       .up_slots     (up_slots),
-      .ev_malformed (ev_malformed)
+      .up_abort     (up_abort),
+      .up_drop_mask (up_drop_mask),
+      .up_drop_cnt  (up_drop_cnt),
+      .rb_room_low  (1'b0),
+      .ev_malformed (ev_malformed),
+      .ev_nofit     (ev_nofit)
   );
 
   initial clk = 1'b0;
@@ -361,6 +370,8 @@ module tb_rx;
   logic [7:0] e_eom;
   logic [1023:0] e_slots;
   bit e_mal;
+  bit e_abort;
+  int e_dcnt[16];
   bit e_peer;
 
   // Model state
@@ -386,6 +397,9 @@ module tb_rx;
   int m_strb;
   logic [2:0] m_vc;
   bit m_pool;
+  bit m_dis;
+  logic [2:0] m_hvc;
+  bit m_hpool;
 
   function automatic bit m_open(input int state);
     return state == LS_ACKED || state == LS_UP;
@@ -405,22 +419,48 @@ module tb_rx;
     m_in = 0;
     m_left = 0;
     m_strb = 0;
-    e_good = 0;
-    e_ackv = 0;
-    e_rcv = 0;
+    m_dis = 0;
+    m_hvc = '0;
+    m_hpool = 0;
+    e_abort = 0;
+    for (int i = 0; i < 16; i++) e_dcnt[i] = 0;
+    e_good  = 0;
+    e_ackv  = 0;
+    e_rcv   = 0;
     e_syncv = 0;
     e_initv = 0;
-    e_ruv = 0;
-    e_rub = 0;
+    e_ruv   = 0;
+    e_rub   = 0;
     e_evcrc = 0;
     e_evseq = 0;
-    e_upv = 0;
+    e_upv   = 0;
     e_slotv = '0;
-    e_mal = 0;
-    e_peer = 0;
+    e_mal   = 0;
+    e_peer  = 0;
   endtask
 
-  // Parse one beat in slot order
+  // Parse one beat in slot order. A message found bad loses every slot it
+  // has in this beat, and one carried in from an earlier beat is aborted.
+  // Each dropped slot is charged to the pair of the last header before it.
+  int m_cur[$];
+  bit m_cur_carried;
+
+  task automatic model_drop(input logic [2:0] vc, input bit pool);
+    e_dcnt[2*vc+pool]++;
+  endtask
+
+  task automatic model_bad();
+    e_mal = 1;
+    foreach (m_cur[i]) begin
+      e_slotv[m_cur[i]] = 0;
+      model_drop(m_vc, m_pool);
+    end
+    m_cur.delete();
+    if (m_cur_carried) e_abort = 1;
+    m_in  = 0;
+    m_dis = 1;
+  endtask
+
   task automatic model_parse(input bit beat, input logic [1023:0] data, input logic [29:0] kinds);
     logic [1:0] kind;
     logic [127:0] slot;
@@ -431,16 +471,27 @@ module tb_rx;
     e_som   = '0;
     e_eom   = '0;
     e_mal   = 0;
+    e_abort = 0;
+    for (int i = 0; i < 16; i++) e_dcnt[i] = 0;
+    m_cur.delete();
+    m_cur_carried = m_in;
     for (int s = 0; s < 8; s++) begin
       idx  = 8 * beat + s;
       kind = (idx == 0) ? SK_EMPTY : kinds[2*(idx-1)+:2];
       slot = data[128*s+:128];
       if (kind == SK_HDR) begin
-        if (m_in) e_mal = 1;
+        if (m_in) model_bad();
+        m_cur_carried = 0;
+        m_cur.delete();
+        m_dis = 0;
+        m_hvc = slot[4:2];
+        m_hpool = slot[5];
         len = int'(slot[10:6]);
         if (len > 16) begin
           e_mal = 1;
           m_in  = 0;
+          m_dis = 1;
+          model_drop(m_hvc, m_hpool);
         end else begin
           nstrb = slot[11] ? (len > 8 ? 2 : 1) : 0;
           m_vc = slot[4:2];
@@ -451,20 +502,25 @@ module tb_rx;
           m_strb = nstrb;
           m_in = (m_left != 0);
           e_eom[s] = !m_in;
+          if (m_in) m_cur.push_back(s);
         end
       end else if (kind != SK_EMPTY) begin
         if (!m_in) begin
-          e_mal = 1;
+          if (!m_dis) e_mal = 1;
+          m_dis = 1;
+          model_drop(m_hvc, m_hpool);
         end else if ((kind == SK_STRB) != (m_strb > 0)) begin
-          e_mal = 1;
-          m_in  = 0;
+          model_drop(m_vc, m_pool);
+          model_bad();
         end else begin
           e_slotv[s] = 1;
+          m_cur.push_back(s);
           m_left--;
           if (kind == SK_STRB) m_strb--;
           if (m_left == 0) begin
             e_eom[s] = 1;
             m_in = 0;
+            m_cur.delete();
           end
         end
       end
@@ -632,8 +688,11 @@ module tb_rx;
     e_upv   = 0;
     e_slotv = '0;
     e_mal   = 0;
+    e_abort = 0;
+    for (int i = 0; i < 16; i++) e_dcnt[i] = 0;
     if (c_flush) begin
-      m_in = 0;
+      m_in  = 0;
+      m_dis = 0;
     end else if (m_u1_valid) begin
       model_parse(m_u1_beat, m_u1_data, m_u1_kinds);
       e_upv   = 1;
@@ -654,6 +713,8 @@ module tb_rx;
       e_upv   = 0;
       e_slotv = '0;
       e_mal   = 0;
+      e_abort = 0;
+      for (int i = 0; i < 16; i++) e_dcnt[i] = 0;
     end
   endtask
 
@@ -702,6 +763,15 @@ module tb_rx;
 
     check(up_valid === e_upv, $sformatf("up_valid %b", up_valid));
     check(ev_malformed === e_mal, $sformatf("ev_malformed %b", ev_malformed));
+    check(ev_nofit === 1'b0, "ev_nofit with room");
+    check(up_abort === (e_upv && e_abort), $sformatf("up_abort %b", up_abort));
+    for (int i = 0; i < 16; i++) begin
+      check(up_drop_mask[i] === (e_upv && e_dcnt[i] != 0), $sformatf(
+            "up_drop_mask[%0d] %b, expected %0d dropped", i, up_drop_mask[i], e_dcnt[i]));
+      if (up_drop_mask[i] && e_dcnt[i] != 0)
+        check(int'(up_drop_cnt[4*i+:4]) == e_dcnt[i], $sformatf(
+              "pair %0d: %0d slots dropped, expected %0d", i, up_drop_cnt[4*i+:4], e_dcnt[i]));
+    end
     if (e_upv && up_valid) begin
       check(up_slot_valid === e_slotv, $sformatf(
             "up_slot_valid %b, expected %b", up_slot_valid, e_slotv));
@@ -721,7 +791,8 @@ module tb_rx;
   task automatic compare_reset();
     check(
         {rx_flit_good, pr_ack_valid, rc_valid, rc_sync_valid, rc_init_valid, ru_valid,
-           up_valid, up_slot_valid, ev_crc, ev_seq, ev_malformed, rx_nak_pending, lc_up,
+           up_valid, up_slot_valid, ev_crc, ev_seq, ev_malformed, up_abort, up_drop_mask,
+           ev_nofit, rx_nak_pending, lc_up,
            lc_rx_open, ev_peer_reset} === '0,
         "a valid output is set in reset");
   endtask
@@ -1398,7 +1469,10 @@ module tb_rx;
     payload[128*(2-1)+:128] = header(7, 0, 0);
     send_raw_data(kinds, payload);
     wait_drain();
-    check(n_malformed == mal_before + 5, "each malformed beat is reported once");
+    // The stray data slot follows the bad header with no header between, so
+    // it belongs to the same malformed message
+    check(n_malformed == mal_before + 4, $sformatf(
+          "%0d malformed messages counted, expected 4", n_malformed - mal_before));
 
     // Random kinds and headers, judged by the model alone
     repeat (60) begin

@@ -30,6 +30,12 @@ module tb_rxbuf_env #(
   logic [7:0] up_slot_som;
   logic [7:0] up_slot_eom;
   logic [1023:0] up_slots;
+  logic up_abort;
+  logic [15:0] up_drop_mask;
+  logic [63:0] up_drop_cnt;
+  logic [15:0] rb_drop_valid;
+  logic [79:0] rb_drop_cnt;
+  logic rb_room_low;
   logic [7:0] rb_vc_avail;
   logic [NCONS-1:0] cn_req_valid;
   logic [NCONS*3-1:0] cn_req_vc;
@@ -58,6 +64,12 @@ module tb_rxbuf_env #(
       .up_slot_som  (up_slot_som),
       .up_slot_eom  (up_slot_eom),
       .up_slots     (up_slots),
+      .up_abort     (up_abort),
+      .up_drop_mask (up_drop_mask),
+      .up_drop_cnt  (up_drop_cnt),
+      .rb_drop_valid(rb_drop_valid),
+      .rb_drop_cnt  (rb_drop_cnt),
+      .rb_room_low  (rb_room_low),
       .rb_vc_avail  (rb_vc_avail),
       .cn_req_valid (cn_req_valid),
       .cn_req_vc    (cn_req_vc),
@@ -85,6 +97,7 @@ module tb_rxbuf_env #(
   logic st_pool[NV][DEPTH];
   logic [4:0] st_len[NV][DEPTH];
   int wr_cnt[NV];
+  int vis_cnt[NV];
   int rd_cnt[NV];
   int occ[NV][2];
   int occ_hist[4][NV][2];
@@ -92,6 +105,15 @@ module tb_rxbuf_env #(
   int epoch;
   longint cycle;
   bit flushed;
+  int abort_pct;
+  int ab_vc;
+  int ab_pool;
+  int stat_aborts;
+  int exp_drop_cnt[16];
+  bit flush_arm;
+  bit flush_armed;
+  int flush_waiting;
+  logic [NCONS-1:0] req_waiting;
 
   // Reset and driver control
   bit drive_on;
@@ -180,13 +202,20 @@ module tb_rxbuf_env #(
     if (!ok) fail(msg);
   endtask
 
+  // Slots become readable when the last slot of their message is written.
+  // Once the row that holds the first slot of an open message is complete,
+  // the whole slots ahead of it in that row wait with it.
   function automatic int unread(int v);
-    return wr_cnt[v] - rd_cnt[v];
+    int vis_end = vis_cnt[v];
+    if (wr_cnt[v] > vis_cnt[v] && wr_cnt[v] >= (vis_cnt[v] / 8 + 1) * 8)
+      vis_end = (vis_cnt[v] / 8) * 8;
+    return (vis_end > rd_cnt[v]) ? vis_end - rd_cnt[v] : 0;
   endfunction
 
   task automatic model_flush();
     for (int v = 0; v < NV; v++) begin
       wr_cnt[v] = 0;
+      vis_cnt[v] = 0;
       rd_cnt[v] = 0;
       occ[v][0] = 0;
       occ[v][1] = 0;
@@ -204,6 +233,7 @@ module tb_rxbuf_env #(
     end
     snd_sh_total = 0;
     m_rem = 0;
+    for (int i = 0; i < 16; i++) exp_drop_cnt[i] = 0;
     flushed = 1'b1;
     epoch++;
   endtask
@@ -283,6 +313,8 @@ module tb_rxbuf_env #(
 
   task automatic drive_beat();
     up_valid = 1'b0;
+    up_abort = 1'b0;
+    up_drop_mask = '0;
     up_slot_valid = '0;
     up_slot_vc = '0;
     up_slot_pool = '0;
@@ -292,6 +324,25 @@ module tb_rxbuf_env #(
     if (m_rem == 0 && scr_rd == scr_wr && !gen_random) return;
     if (rnd_range(0, 99) < gen_idle_pct) return;
     up_valid = 1'b1;
+    up_abort = 1'b0;
+    up_drop_mask = '0;
+    up_drop_cnt = '0;
+    if (m_rem > 0 && m_rem < m_len && rnd_range(0, 99) < abort_pct) begin
+      up_abort = 1'b1;
+      ab_vc = m_vc;
+      ab_pool = m_pool;
+      m_rem = 0;
+      stat_aborts++;
+    end
+    // Slots dropped by the unpacker, charged to random pairs
+    if (rnd_range(0, 99) < abort_pct) begin
+      for (int i = 0; i < 16; i++) begin
+        if (rnd_range(0, 3) == 0) begin
+          up_drop_mask[i] = 1'b1;
+          up_drop_cnt[4*i+:4] = 4'(rnd_range(1, 8));
+        end
+      end
+    end
     if (gen_align && !gen_par) begin
       gen_par = 1'b1;
       return;
@@ -482,7 +533,7 @@ module tb_rxbuf_env #(
         for (int i = 0; i < e.count; i++)
         e.row[128*(e.first+i)+:128] = st_data[v][(e.start+i)%DEPTH];
         check(e.count > 0, $sformatf("group %0d accepted on VC %0d with no data", g, v));
-        if (e.count > 0 && rd_cnt[v] + e.count == wr_cnt[v] && (rd_cnt[v] + e.count) % 8 != 0)
+        if (e.count > 0 && rd_cnt[v] + e.count == vis_cnt[v] && (rd_cnt[v] + e.count) % 8 != 0)
           stat_tail_rsp++;
         rd_cnt[v] += e.count;
         pend[g][pend_wr[g]%4] = e;
@@ -507,6 +558,25 @@ module tb_rxbuf_env #(
         if (p == 1) snd_sh_total -= int'(cn_free_cnt[5*g+:5]);
       end
     end
+    // The dropped slots of the last beat, with the aborted slots added
+    for (int i = 0; i < 16; i++) begin
+      check(rb_drop_valid[i] == (exp_drop_cnt[i] != 0), $sformatf(
+            "pair %0d: drop valid %0d, expected %0d slots", i, rb_drop_valid[i], exp_drop_cnt[i]));
+      if (rb_drop_valid[i])
+        check(int'(rb_drop_cnt[5*i+:5]) == exp_drop_cnt[i], $sformatf(
+              "pair %0d: %0d slots dropped, expected %0d", i, rb_drop_cnt[5*i+:5], exp_drop_cnt[i]
+              ));
+      exp_drop_cnt[i] = 0;
+      if (up_valid && up_drop_mask[i]) exp_drop_cnt[i] = int'(up_drop_cnt[4*i+:4]);
+    end
+    if (up_valid && up_abort) begin
+      int sent = wr_cnt[ab_vc] - vis_cnt[ab_vc];
+      occ[ab_vc][ab_pool] -= sent;
+      snd_used[ab_vc][ab_pool] -= sent;
+      if (ab_pool == 1) snd_sh_total -= sent;
+      wr_cnt[ab_vc] = vis_cnt[ab_vc];
+      exp_drop_cnt[2*ab_vc+ab_pool] += sent;
+    end
     if (up_valid) begin
       bit got[NV][2];
       int sh;
@@ -520,6 +590,7 @@ module tb_rxbuf_env #(
           st_pool[v][wr_cnt[v]%DEPTH] = up_slot_pool[k];
           st_len[v][wr_cnt[v]%DEPTH]  = up_slots[128*k+96+:5];
           wr_cnt[v]++;
+          if (up_slot_eom[k]) vis_cnt[v] = wr_cnt[v];
           occ[v][p]++;
           got[v][p] = 1'b1;
           stat_slots++;
@@ -552,8 +623,21 @@ module tb_rxbuf_env #(
         cn_free_valid = '0;
       end else begin
         rst_n = 1'b1;
+        req_waiting = cn_req_valid & ~acc_now;
         drive_beat();
         drive_consumers();
+        // Flush right after a request was left waiting, and drop it in the
+        // flush cycle as a consumer may
+        if (lc_flush && flush_armed) begin
+          lc_flush = 1'b0;
+          flush_armed = 1'b0;
+        end else if (flush_arm && req_waiting != '0) begin
+          lc_flush = 1'b1;
+          cn_req_valid = '0;
+          flush_arm = 1'b0;
+          flush_armed = 1'b1;
+          flush_waiting++;
+        end
       end
     end
   end
@@ -634,7 +718,8 @@ module tb_rxbuf_env #(
     gen_fill_pct = fill;
     gen_idle_pct = idle;
     set_consumers(cons);
-    free_pct = frees;
+    free_pct  = frees;
+    abort_pct = 4;
     $display("%s: %s, %0d cycles", name, what, n);
     wait_cycles(n);
   endtask
@@ -655,6 +740,7 @@ module tb_rxbuf_env #(
   // messages on the eight VCs
   task automatic finding9_phase(int reps);
     int rd_wr0 = stat_rd_wr;
+    abort_pct = 0;
     $display("%s: eight rows in one beat, %0d times, consumers reading", name, reps);
     gen_random   = 1'b1;
     gen_vc_mask  = 8'hff;
@@ -685,16 +771,37 @@ module tb_rxbuf_env #(
       gen_fill_pct = 80;
       gen_idle_pct = 10;
       set_consumers(40);
-      free_pct = 70;
+      free_pct  = 70;
+      abort_pct = 4;
       wait_cycles(rnd_range(100, 600));
       pulse_flush();
     end
+  endtask
+
+  // Flushes that come in the cycle after a request was left waiting
+  task automatic flush_waiting_phase(int reps);
+    $display("%s: flush after a waiting request, %0d times", name, reps);
+    flush_waiting = 0;
+    for (int r = 0; r < reps; r++) begin
+      gen_random   = 1'b1;
+      gen_vc_mask  = 8'hff;
+      gen_fill_pct = 100;
+      gen_idle_pct = 0;
+      set_consumers(90);
+      free_pct = 90;
+      wait_cycles(rnd_range(100, 300));
+      flush_arm = 1'b1;
+      while (flush_arm || flush_armed) @(negedge clk);
+    end
+    check(flush_waiting == reps, $sformatf(
+          "%0d of %0d flushes came after a waiting request", flush_waiting, reps));
   endtask
 
   // Overfill the reserved pool, then the shared pool, with nothing read.
   // These are deliberate protocol errors.
   task automatic overflow_phase();
     int ev0;
+    abort_pct = 0;
     $display("%s: pool overflow", name);
     gen_random = 1'b0;
     set_consumers(0);
@@ -718,6 +825,7 @@ module tb_rxbuf_env #(
     int all0 = stat_all_banks_waiting;
     int steal0 = stat_steal;
     int full0 = stat_full_contended;
+    abort_pct = 0;
     $display("%s: four stalled streams released under line-rate traffic", name);
     pulse_flush();
     gen_random = 1'b0;
@@ -775,6 +883,7 @@ module tb_rxbuf_env #(
   // Send until the sender runs out of credit with nothing read, then read
   // everything back
   task automatic fill_phase();
+    abort_pct = 0;
     $display("%s: fill to the credit limit", name);
     gen_random   = 1'b1;
     gen_vc_mask  = 8'hff;
@@ -830,6 +939,14 @@ module tb_rxbuf_env #(
     stat_wait_max = 0;
     stat_last_start = 0;
     rst_hold = 0;
+    flush_arm = 1'b0;
+    flush_armed = 1'b0;
+    flush_waiting = 0;
+    abort_pct = 0;
+    stat_aborts = 0;
+    up_abort = 1'b0;
+    up_drop_mask = '0;
+    up_drop_cnt = '0;
     for (int g = 0; g < NCONS; g++) begin
       pend_rd[g]   = 0;
       pend_wr[g]   = 0;
@@ -886,7 +1003,10 @@ module tb_rxbuf_env #(
           random_phase("random traffic, fast consumers", 3000, 90, 5, 90, 90);
         end
         1: finding9_phase(40);
-        2: flush_phase(6);
+        2: begin
+          flush_phase(6);
+          flush_waiting_phase(20);
+        end
         3: reset_phase(4);
         4: fill_phase();
         5: overflow_phase();
@@ -900,6 +1020,8 @@ module tb_rxbuf_env #(
         "%s: %0d slots, %0d responses (%0d from the tail rows), queue max %0d, rows max %0d, longest request wait %0d cycles, %0d overflow events",
         name, stat_slots, stat_rsp, stat_tail_rsp, stat_wq_max, stat_rows_max, stat_wait_max,
         stat_ev);
+    $display("%s: %0d messages aborted", name, stat_aborts);
+    check(stat_aborts > 100, $sformatf("only %0d messages aborted", stat_aborts));
     // A queued row is written within 8 cycles, and round robin serves a
     // waiting group within NCONS grants of its bank, with at most one row
     // write taking the bank between two grants
