@@ -15,7 +15,12 @@ module tbl_rx_unpack (
     output wire [7:0] up_slot_som,
     output wire [7:0] up_slot_eom,
     output wire [1023:0] up_slots,
-    output wire ev_malformed
+    output wire up_abort,
+    output wire [15:0] up_drop_mask,
+    output wire [63:0] up_drop_cnt,
+    input wire rb_room_low,
+    output wire ev_malformed,
+    output wire ev_nofit
 );
 
   // Keep the shared definitions whole, most of them unused here
@@ -110,13 +115,28 @@ module tbl_rx_unpack (
     end
   end
 
+  // Judge each message of the beat whole: a message is bad when its header
+  // is, when a slot of the wrong kind comes while it is open, or when a
+  // header comes while it is open
+  reg [NS-1:0] up_msg_bad;
+
+  always @* begin
+    for (h = 0; h < NS; h = h + 1) begin
+      up_msg_bad[h] = up_hdr_bad[h];
+      for (s = 0; s < NS; s = s + 1) begin
+        if (up_last_before[s][h] && up_alive[h][s] &&
+            (up_is_hdr[s] || (up_is_data[s] && !up_fits[h][s])))
+          up_msg_bad[h] = 1'b1;
+      end
+    end
+  end
+
   // Gather the slot results
   reg up_seen;
   reg [LEFT_W-1:0] up_left_count;
   reg [STRB_W-1:0] up_strb_count;
   reg [TBL_VC_W-1:0] up_vc;
   reg up_pool;
-  reg up_bad;
   reg [NS-1:0] up_valid_l;
   reg [NS-1:0] up_som_l;
   reg [NS-1:0] up_eom_l;
@@ -129,9 +149,10 @@ module tbl_rx_unpack (
   reg [3:0] up_after;
   reg up_last_ok;
   reg up_tail_ok;
+  reg up_stray_new;
 
   always @* begin
-    up_bad = 1'b0;
+    up_stray_new = 1'b0;
     up_pre_count = {PRE_W{1'b0}};
     for (s = 0; s < NS; s = s + 1) begin
       up_valid_l[s] = 1'b0;
@@ -150,10 +171,7 @@ module tbl_rx_unpack (
       end
 
       if (up_is_hdr[s]) begin
-        // A header cuts a message still open before it
-        if (up_hdr_bad[s]) up_bad = 1'b1;
-        for (h = 0; h < NS; h = h + 1) if (up_last_before[s][h] && up_alive[h][s]) up_bad = 1'b1;
-        up_valid_l[s] = !up_hdr_bad[s];
+        up_valid_l[s] = !up_msg_bad[s];
         up_som_l[s]   = !up_hdr_bad[s];
         up_eom_l[s]   = !up_hdr_bad[s] && (up_hdr_total[LEFT_W*s+:LEFT_W] == {LEFT_W{1'b0}});
       end else if (up_is_data[s]) begin
@@ -164,12 +182,13 @@ module tbl_rx_unpack (
           up_pre_pos[PRE_W*s+:PRE_W] = up_pre_count;
         end else begin
           for (h = 0; h < NS; h = h + 1) begin
-            if (up_last_before[s][h] && up_fits[h][s]) begin
+            if (up_last_before[s][h] && up_fits[h][s] && !up_msg_bad[h]) begin
               up_valid_l[s] = 1'b1;
               up_eom_l[s]   = ({2'd0, up_between[h][s]} + 5'd1 == up_hdr_total[LEFT_W*h+:LEFT_W]);
             end
+            // A slot past the end of a good message starts a run of its own
+            if (up_last_before[s][h] && !up_fits[h][s] && !up_msg_bad[h]) up_stray_new = 1'b1;
           end
-          if (!up_valid_l[s]) up_bad = 1'b1;
         end
       end
     end
@@ -210,7 +229,6 @@ module tbl_rx_unpack (
   reg up_tail_ok_s1;
   reg [TBL_VC_W-1:0] up_vc_s1;
   reg up_pool_s1;
-  reg up_bad_s1;
   reg [NS-1:0] up_valid_l_s1;
   reg [NS-1:0] up_som_l_s1;
   reg [NS-1:0] up_eom_l_s1;
@@ -220,6 +238,8 @@ module tbl_rx_unpack (
   reg [NS-1:0] up_pre_strb_s1;
   reg [NS*PRE_W-1:0] up_pre_pos_s1;
   reg [PRE_W-1:0] up_pre_count_s1;
+  reg [NS-1:0] up_used_s1;
+  reg up_ev_in_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +258,6 @@ module tbl_rx_unpack (
       up_tail_ok_s1 <= up_tail_ok;
       up_vc_s1 <= up_vc;
       up_pool_s1 <= up_pool;
-      up_bad_s1 <= up_bad;
       up_valid_l_s1 <= up_valid_l;
       up_som_l_s1 <= up_som_l;
       up_eom_l_s1 <= up_eom_l;
@@ -248,6 +267,8 @@ module tbl_rx_unpack (
       up_pre_strb_s1 <= up_pre_strb;
       up_pre_pos_s1 <= up_pre_pos;
       up_pre_count_s1 <= up_pre_count;
+      up_used_s1 <= up_is_hdr | up_is_data;
+      up_ev_in_s1 <= |(up_is_hdr & up_msg_bad) || up_stray_new;
     end
   end
 
@@ -257,6 +278,7 @@ module tbl_rx_unpack (
   reg [STRB_W-1:0] up_carry_strb_q;
   reg [TBL_VC_W-1:0] up_carry_vc_q;
   reg up_carry_pool_q;
+  reg up_discard_q;
 
   reg [NS-1:0] up_slot_valid_d;
   reg [NS-1:0] up_slot_som_d;
@@ -266,23 +288,23 @@ module tbl_rx_unpack (
   reg up_covered;
   reg up_mismatch;
   reg up_killed;
-  reg up_pre_bad;
+  reg up_pre_stray;
   reg [LEFT_W-1:0] up_pos;
 
   always @* begin
-    up_killed  = 1'b0;
-    up_pre_bad = 1'b0;
+    up_killed = 1'b0;
+    up_pre_stray = 1'b0;
     for (s = 0; s < NS; s = s + 1) begin
       up_pos = {1'b0, up_pre_pos_s1[PRE_W*s+:PRE_W]};
       up_covered = up_carry_q & (up_pos <= up_carry_left_q);
       up_mismatch = up_pre_strb_s1[s] ^ (up_pos <= {3'd0, up_carry_strb_q});
       if (up_pre_s1[s]) begin
-        up_slot_valid_d[s] = up_covered & ~up_mismatch & ~up_killed;
+        up_slot_valid_d[s] = up_covered & ~up_mismatch;
         up_slot_som_d[s] = 1'b0;
-        up_slot_eom_d[s] = up_covered & ~up_mismatch & ~up_killed & (up_pos == up_carry_left_q);
+        up_slot_eom_d[s] = up_covered & ~up_mismatch & (up_pos == up_carry_left_q);
         up_slot_vc_d[TBL_VC_W*s+:TBL_VC_W] = up_carry_vc_q;
         up_slot_pool_d[s] = up_carry_pool_q;
-        if (!up_covered || up_mismatch) up_pre_bad = 1'b1;
+        if (!up_covered) up_pre_stray = 1'b1;
         if (up_covered && up_mismatch) up_killed = 1'b1;
       end else begin
         up_slot_valid_d[s] = up_valid_l_s1[s];
@@ -294,13 +316,46 @@ module tbl_rx_unpack (
     end
   end
 
+  // Abort the carried message when a slot of the wrong kind or a header
+  // comes while it is open, or when the buffer is short of rows. Its slots
+  // in this beat are dropped with it.
   wire [LEFT_W-1:0] up_pre_total = {1'b0, up_pre_count_s1};
   wire up_carry_open = up_carry_q & ~up_killed & (up_carry_left_q > up_pre_total);
   wire up_cut = up_seen_s1 & up_carry_open;
-  wire up_malformed = up_bad_s1 | up_pre_bad | up_cut;
+  wire up_abort_bad = up_carry_q & (up_killed | up_cut);
+  wire up_abort_d = up_abort_bad | (up_carry_q & rb_room_low);
+  wire [NS-1:0] up_keep = up_slot_valid_d & ~({NS{up_abort_d}} & up_pre_s1) & {NS{~rb_room_low}};
+  wire [NS-1:0] up_drop = up_used_s1 & ~up_keep;
+  wire up_malformed = ~rb_room_low & (up_abort_bad | up_ev_in_s1 | (up_pre_stray & ~up_discard_q));
+  wire up_nofit = rb_room_low & (up_carry_q | up_seen_s1);
   wire [LEFT_W-1:0] up_carry_left_d = up_carry_left_q - up_pre_total;
   wire [STRB_W-1:0] up_carry_strb_d = ({3'd0, up_carry_strb_q} > up_pre_total) ?
       up_carry_strb_q - up_pre_total[STRB_W-1:0] : {STRB_W{1'b0}};
+
+  // Stay in the discard state while the last slot of the beat was dropped
+  reg up_last_dropped;
+  reg up_any_used;
+
+  always @* begin
+    up_last_dropped = 1'b0;
+    up_any_used = |up_used_s1;
+    for (s = 0; s < NS; s = s + 1) if (up_used_s1[s]) up_last_dropped = up_drop[s];
+  end
+
+  // Count the dropped slots per (VC, pool) pair, each charged to the pair of
+  // the last header before it
+  reg [3:0] up_drop_cnt_d[0:2*TBL_NUM_VC-1];
+  integer p;
+
+  always @* begin
+    for (p = 0; p < 2 * TBL_NUM_VC; p = p + 1) begin
+      up_drop_cnt_d[p] = 4'd0;
+      for (s = 0; s < NS; s = s + 1) begin
+        if (up_drop[s] && {up_slot_vc_d[TBL_VC_W*s+:TBL_VC_W], up_slot_pool_d[s]} == p[3:0])
+          up_drop_cnt_d[p] = up_drop_cnt_d[p] + 4'd1;
+      end
+    end
+  end
 
   // Update the carried message at the end of each beat
   always @(posedge clk or negedge rst_n) begin
@@ -310,19 +365,22 @@ module tbl_rx_unpack (
       up_carry_strb_q <= {STRB_W{1'b0}};
       up_carry_vc_q <= {TBL_VC_W{1'b0}};
       up_carry_pool_q <= 1'b0;
+      up_discard_q <= 1'b0;
     end else if (lc_flush) begin
       up_carry_q <= 1'b0;
       up_carry_left_q <= {LEFT_W{1'b0}};
       up_carry_strb_q <= {STRB_W{1'b0}};
+      up_discard_q <= 1'b0;
     end else if (up_valid_s1) begin
+      up_discard_q <= up_any_used ? up_last_dropped : (up_discard_q | up_abort_d);
       if (up_seen_s1) begin
-        up_carry_q <= up_tail_ok_s1 && (up_left_s1 != {LEFT_W{1'b0}});
+        up_carry_q <= up_tail_ok_s1 && (up_left_s1 != {LEFT_W{1'b0}}) && !rb_room_low;
         up_carry_left_q <= up_tail_ok_s1 ? up_left_s1 : {LEFT_W{1'b0}};
         up_carry_strb_q <= up_tail_ok_s1 ? up_strb_s1 : {STRB_W{1'b0}};
         up_carry_vc_q <= up_vc_s1;
         up_carry_pool_q <= up_pool_s1;
       end else begin
-        up_carry_q <= up_carry_open;
+        up_carry_q <= up_carry_open & ~rb_room_low;
         up_carry_left_q <= up_carry_open ? up_carry_left_d : {LEFT_W{1'b0}};
         up_carry_strb_q <= up_carry_open ? up_carry_strb_d : {STRB_W{1'b0}};
       end
@@ -338,6 +396,10 @@ module tbl_rx_unpack (
   reg [NS-1:0] up_slot_pool_s2;
   reg [TBL_BEAT_W-1:0] up_slots_s2;
   reg up_malformed_s2;
+  reg up_nofit_s2;
+  reg up_abort_s2;
+  reg [2*TBL_NUM_VC-1:0] up_drop_mask_s2;
+  reg [8*TBL_NUM_VC-1:0] up_drop_cnt_s2;
 
   wire up_take_s1 = up_valid_s1 & ~lc_flush;
 
@@ -346,20 +408,28 @@ module tbl_rx_unpack (
       up_valid_s2 <= 1'b0;
       up_slot_valid_s2 <= {NS{1'b0}};
       up_malformed_s2 <= 1'b0;
+      up_nofit_s2 <= 1'b0;
+      up_abort_s2 <= 1'b0;
+      up_drop_mask_s2 <= {2 * TBL_NUM_VC{1'b0}};
     end else begin
       up_valid_s2 <= up_take_s1;
-      up_slot_valid_s2 <= up_take_s1 ? up_slot_valid_d : {NS{1'b0}};
+      up_slot_valid_s2 <= up_take_s1 ? up_keep : {NS{1'b0}};
       up_malformed_s2 <= up_take_s1 & up_malformed;
+      up_nofit_s2 <= up_take_s1 & up_nofit;
+      up_abort_s2 <= up_take_s1 & up_abort_d;
+      for (p = 0; p < 2 * TBL_NUM_VC; p = p + 1)
+      up_drop_mask_s2[p] <= up_take_s1 && (up_drop_cnt_d[p] != 4'd0);
     end
   end
 
   always @(posedge clk) begin
     if (up_valid_s1) begin
-      up_slot_som_s2 <= up_slot_som_d;
-      up_slot_eom_s2 <= up_slot_eom_d;
+      up_slot_som_s2 <= up_slot_som_d & up_keep;
+      up_slot_eom_s2 <= up_slot_eom_d & up_keep;
       up_slot_vc_s2 <= up_slot_vc_d;
       up_slot_pool_s2 <= up_slot_pool_d;
       up_slots_s2 <= up_data_s1;
+      for (p = 0; p < 2 * TBL_NUM_VC; p = p + 1) up_drop_cnt_s2[4*p+:4] <= up_drop_cnt_d[p];
     end
   end
 
@@ -371,6 +441,10 @@ module tbl_rx_unpack (
   assign up_slot_vc = up_slot_vc_s2;
   assign up_slot_pool = up_slot_pool_s2;
   assign up_slots = up_slots_s2;
+  assign up_abort = up_abort_s2 & ~lc_flush;
+  assign up_drop_mask = up_drop_mask_s2 & {2 * TBL_NUM_VC{~lc_flush}};
+  assign up_drop_cnt = up_drop_cnt_s2;
   assign ev_malformed = up_malformed_s2 & ~lc_flush;
+  assign ev_nofit = up_nofit_s2 & ~lc_flush;
 
 endmodule
