@@ -109,7 +109,14 @@ module tbl_link #(
   wire [7:0] up_slot_som;
   wire [7:0] up_slot_eom;
   wire [1023:0] up_slots;
+  wire up_abort;
+  wire [15:0] up_drop_mask;
+  wire [63:0] up_drop_cnt;
+  wire [15:0] rb_drop_valid;
+  wire [79:0] rb_drop_cnt;
+  wire rb_room_low;
   wire ev_malformed;
+  wire ev_nofit;
   wire ev_overflow;
 
   // Credit tracker and packer
@@ -149,7 +156,7 @@ module tbl_link #(
   wire cm_replay_take;
   wire rp_link_fail;
 
-  assign ev_protocol = ev_malformed | ev_overflow;
+  assign ev_protocol  = ev_malformed | ev_nofit | ev_overflow;
   assign ev_link_fail = rp_link_fail;
 
   tbl_link_ctrl u_link_ctrl (
@@ -221,7 +228,12 @@ module tbl_link #(
       .up_slot_som  (up_slot_som),
       .up_slot_eom  (up_slot_eom),
       .up_slots     (up_slots),
-      .ev_malformed (ev_malformed)
+      .up_abort     (up_abort),
+      .up_drop_mask (up_drop_mask),
+      .up_drop_cnt  (up_drop_cnt),
+      .rb_room_low  (rb_room_low),
+      .ev_malformed (ev_malformed),
+      .ev_nofit     (ev_nofit)
   );
 
   tbl_rxbuf #(
@@ -237,6 +249,12 @@ module tbl_link #(
       .up_slot_som  (up_slot_som),
       .up_slot_eom  (up_slot_eom),
       .up_slots     (up_slots),
+      .up_abort     (up_abort),
+      .up_drop_mask (up_drop_mask),
+      .up_drop_cnt  (up_drop_cnt),
+      .rb_drop_valid(rb_drop_valid),
+      .rb_drop_cnt  (rb_drop_cnt),
+      .rb_room_low  (rb_room_low),
       .rb_vc_avail  (rb_vc_avail),
       .cn_req_valid (cn_req_valid),
       .cn_req_vc    (cn_req_vc),
@@ -253,16 +271,23 @@ module tbl_link #(
       .ev_overflow  (ev_overflow)
   );
 
+  // Return the slots the receive buffer drops as sixteen more frees, one for
+  // each (VC, pool) pair
+  localparam [47:0] DROP_VC = {
+    3'd7, 3'd7, 3'd6, 3'd6, 3'd5, 3'd5, 3'd4, 3'd4, 3'd3, 3'd3, 3'd2, 3'd2, 3'd1, 3'd1, 3'd0, 3'd0
+  };
+  localparam [15:0] DROP_POOL = 16'hAAAA;
+
   tbl_credit_ret #(
-      .NCONS(NCONS)
+      .NCONS(NCONS + 16)
   ) u_credit_ret (
       .clk              (clk),
       .rst_n            (rst_n),
       .lc_flush         (lc_flush),
-      .cn_free_valid    (cn_free_valid),
-      .cn_free_vc       (cn_free_vc),
-      .cn_free_pool     (cn_free_pool),
-      .cn_free_cnt      (cn_free_cnt),
+      .cn_free_valid    ({rb_drop_valid, cn_free_valid}),
+      .cn_free_vc       ({DROP_VC, cn_free_vc}),
+      .cn_free_pool     ({DROP_POOL, cn_free_pool}),
+      .cn_free_cnt      ({rb_drop_cnt, cn_free_cnt}),
       .cfg_credit_thresh(cfg_credit_thresh),
       .cfg_credit_timer (cfg_credit_timer),
       .cfg_sync_interval(cfg_sync_interval),

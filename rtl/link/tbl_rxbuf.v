@@ -13,6 +13,12 @@ module tbl_rxbuf #(
     input wire [7:0] up_slot_som,
     input wire [7:0] up_slot_eom,
     input wire [1023:0] up_slots,
+    input wire up_abort,
+    input wire [15:0] up_drop_mask,
+    input wire [63:0] up_drop_cnt,
+    output wire [15:0] rb_drop_valid,
+    output wire [79:0] rb_drop_cnt,
+    output wire rb_room_low,
     output wire [7:0] rb_vc_avail,
     input wire [NCONS-1:0] cn_req_valid,
     input wire [NCONS*3-1:0] cn_req_vc,
@@ -47,16 +53,60 @@ module tbl_rxbuf #(
   integer v;
   integer g;
 
-  // Message framing travels inside the slots and is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rb_unused_framing = ^{up_slot_som, up_slot_eom};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Find the message still open at the end of the beat. Messages are
+  // contiguous in the slot stream, so at most one is open on the link.
+  wire [7:0] rb_beat_valid = up_valid ? up_slot_valid : 8'd0;
+  wire rb_any = |rb_beat_valid;
+  reg rb_last_eom;
+  reg [2:0] rb_last_vc;
+  reg rb_som_seen;
+  reg rb_som_pool;
+  reg [4:0] rb_open_slots;
+
+  always @* begin
+    rb_last_eom = 1'b0;
+    rb_last_vc = 3'd0;
+    rb_som_seen = 1'b0;
+    rb_som_pool = 1'b0;
+    rb_open_slots = 5'd0;
+    for (g = 0; g < 8; g = g + 1) begin
+      if (rb_beat_valid[g]) begin
+        rb_last_eom = up_slot_eom[g];
+        rb_last_vc  = up_slot_vc[3*g+:3];
+        if (up_slot_som[g]) begin
+          rb_som_seen   = 1'b1;
+          rb_som_pool   = up_slot_pool[g];
+          rb_open_slots = 5'd1;
+        end else begin
+          rb_open_slots = rb_open_slots + 5'd1;
+        end
+      end
+    end
+  end
+
+  // Open message: its VC and pool, the slots written so far and the tail
+  // position of its first slot. Its slots are not visible to the consumer,
+  // and its rows wait held in the row-write queue.
+  reg rb_om_open_q;
+  reg [2:0] rb_om_vc_q;
+  reg rb_om_pool_q;
+  reg [4:0] rb_om_cnt_q;
+  reg [2:0] rb_om_start_q;
+
+  wire rb_abort = up_valid && up_abort && rb_om_open_q;
+  wire rb_commit = rb_om_open_q && !rb_abort && |(rb_beat_valid & up_slot_eom);
+  wire rb_open_end = rb_any ? !rb_last_eom : (rb_om_open_q && !rb_abort);
+  wire rb_open_new = rb_any && !rb_last_eom && rb_som_seen;
+  wire [2:0] rb_open_vc = rb_open_new ? rb_last_vc : rb_om_vc_q;
 
   // Gather slots in tail rows
   wire [NV*RW-1:0] rb_tail_row;
   wire [NV*3-1:0] rb_tail_cnt;
   wire [NV*3-1:0] rb_tail_cnt_next;
+  wire [NV*5-1:0] rb_tail_sum;
   wire [NV-1:0] rb_done;
+  wire [1:0] rb_held_count;
+  wire [RW-1:0] rb_held_row;
   wire [NV*RW-1:0] rb_done_row;
 
   tbl_rxbuf_gather u_gather (
@@ -67,12 +117,32 @@ module tbl_rxbuf #(
       .up_slot_valid   (up_slot_valid),
       .up_slot_vc      (up_slot_vc),
       .up_slots        (up_slots),
+      .ga_abort        (rb_abort),
+      .ga_abort_vc     (rb_om_vc_q),
+      .ga_abort_cnt    (rb_om_start_q),
+      .ga_restore      (rb_held_count != 2'd0),
+      .ga_restore_row  (rb_held_row),
       .ga_tail_row     (rb_tail_row),
       .ga_tail_cnt     (rb_tail_cnt),
       .ga_tail_cnt_next(rb_tail_cnt_next),
+      .ga_tail_sum     (rb_tail_sum),
       .ga_done         (rb_done),
       .ga_done_row     (rb_done_row)
   );
+
+  // Mark the rows that hold slots of the open message. A message that
+  // starts in this beat holds the row completed now only when its first slot
+  // lies in that row.
+  wire [4:0] rb_start_abs = rb_tail_sum[5*rb_last_vc+:5] - rb_open_slots;
+  reg [NV-1:0] rb_push_last;
+  reg [NV-1:0] rb_push_held;
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1) begin
+      rb_push_last[v] = rb_open_end && (rb_open_vc == v[2:0]);
+      rb_push_held[v] = rb_push_last[v] && (!rb_open_new || !rb_start_abs[4] && !rb_start_abs[3]);
+    end
+  end
 
   // Queue full rows for the banks. The drop flag, counts and steal flag are
   // read by the bound checker and the unit testbench only.
@@ -83,9 +153,8 @@ module tbl_rxbuf #(
   wire rb_wq_valid;
   wire [2:0] rb_wq_vc;
   wire [RW-1:0] rb_wq_row;
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire rb_wq_head_held;
   wire [3:0] rb_wq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rb_wr_en;
   wire rb_must_write;
 
@@ -95,13 +164,20 @@ module tbl_rxbuf #(
       .lc_flush     (lc_flush),
       .wq_push      (rb_done),
       .wq_push_row  (rb_done_row),
+      .wq_push_last (rb_push_last),
+      .wq_push_held (rb_push_held),
       .wq_push_taken(rb_push_taken),
+      .wq_commit    (rb_commit),
+      .wq_abort     (rb_abort),
+      .wq_held_count(rb_held_count),
+      .wq_held_row  (rb_held_row),
       .wq_drop      (rb_wq_drop),
       .wq_pop       (rb_wr_en),
       .wq_pop_sure  (rb_must_write),
       .wq_head_valid(rb_wq_valid),
       .wq_head_vc   (rb_wq_vc),
       .wq_head_row  (rb_wq_row),
+      .wq_head_held (rb_wq_head_held),
       .wq_count     (rb_wq_count)
   );
 
@@ -132,6 +208,18 @@ module tbl_rxbuf #(
       assign rb_group_base[3*gq+:3] = BASE[2:0];
     end
   endgenerate
+
+  // Count the tail slots a consumer may read: none of the open message, and
+  // none of its VC's tail while its first row waits held
+  reg [2:0] rb_vis_cnt[0:NV-1];
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1) begin
+      if (rb_om_open_q && rb_om_vc_q == v[2:0])
+        rb_vis_cnt[v] = (rb_held_count == 2'd0) ? rb_om_start_q : 3'd0;
+      else rb_vis_cnt[v] = rb_tail_cnt[3*v+:3];
+    end
+  end
 
   // Classify each request. A flush does not gate requests, which keeps it
   // off the ready path. Every register it clears takes the flush over the
@@ -166,7 +254,7 @@ module tbl_rxbuf #(
       rb_want_ram[g] = cn_req_valid[g] && rb_ram_nz_q[rb_req_vc[g]];
       rb_want_tail[g] = cn_req_valid[g] && !rb_ram_nz_q[rb_req_vc[g]] &&
           (rb_wq_rows_q[rb_req_vc[g]] == 4'd0) &&
-          (rb_tail_cnt[3*rb_req_vc[g]+:3] > rb_rd_off_q[rb_req_vc[g]]);
+          (rb_vis_cnt[rb_req_vc[g]] > rb_rd_off_q[rb_req_vc[g]]);
       if (cn_req_valid[g]) rb_bank_wanted = rb_bank_wanted | rb_vc_banks[rb_req_vc[g]];
     end
   end
@@ -187,6 +275,9 @@ module tbl_rxbuf #(
   wire [AW-1:0] rb_wr_id;
   wire [NB*RW-1:0] rb_bank_rdata;
 
+  // A held row is written only in the cycle its message completes
+  wire rb_wq_live = rb_wq_valid && (!rb_wq_head_held || rb_commit);
+
   tbl_rxbuf_bank #(
       .NCONS(NCONS)
   ) u_bank (
@@ -195,7 +286,8 @@ module tbl_rxbuf #(
       .lc_flush      (lc_flush),
       .up_valid      (up_valid),
       .up_slot_valid (up_slot_valid),
-      .bk_wq_valid   (rb_wq_valid),
+      .bk_abort_slots(rb_abort ? rb_om_cnt_q : 5'd0),
+      .bk_wq_valid   (rb_wq_live),
       .bk_wq_row     (rb_wq_row),
       .bk_want_ram   (rb_want_ram),
       .bk_req_vc     (rb_req_vc_flat),
@@ -285,6 +377,55 @@ module tbl_rxbuf #(
     rb_ram_four[v] = (rb_ram_rows_q[v] > {{(CNT_W - 2) {1'b0}}, 2'd3});
   end
 
+  // Work out the open message after this beat
+  reg rb_om_open_n;
+  reg [2:0] rb_om_vc_n;
+  reg rb_om_pool_n;
+  reg [4:0] rb_om_cnt_n;
+  reg [2:0] rb_om_start_n;
+  wire rb_held_in = |(rb_push_taken & rb_push_held);
+  wire [1:0] rb_held_next = ((rb_commit || rb_abort) ? 2'd0 : rb_held_count) + {1'b0, rb_held_in};
+  reg [2:0] rb_vis_next[0:NV-1];
+
+  always @* begin
+    rb_om_open_n  = rb_open_end;
+    rb_om_vc_n    = rb_om_vc_q;
+    rb_om_pool_n  = rb_om_pool_q;
+    rb_om_cnt_n   = rb_om_cnt_q;
+    rb_om_start_n = rb_om_start_q;
+    if (rb_open_new) begin
+      rb_om_vc_n    = rb_last_vc;
+      rb_om_pool_n  = rb_som_pool;
+      rb_om_cnt_n   = rb_open_slots;
+      rb_om_start_n = rb_start_abs[2:0];
+    end else if (rb_open_end) begin
+      rb_om_cnt_n = rb_om_cnt_q + rb_open_slots;
+    end
+    for (v = 0; v < NV; v = v + 1) begin
+      if (rb_om_open_n && rb_om_vc_n == v[2:0])
+        rb_vis_next[v] = (rb_held_next == 2'd0) ? rb_om_start_n : 3'd0;
+      else rb_vis_next[v] = rb_tail_cnt_next[3*v+:3];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_om_open_q  <= 1'b0;
+      rb_om_vc_q    <= 3'd0;
+      rb_om_pool_q  <= 1'b0;
+      rb_om_cnt_q   <= 5'd0;
+      rb_om_start_q <= 3'd0;
+    end else if (lc_flush) begin
+      rb_om_open_q <= 1'b0;
+    end else begin
+      rb_om_open_q  <= rb_om_open_n;
+      rb_om_vc_q    <= rb_om_vc_n;
+      rb_om_pool_q  <= rb_om_pool_n;
+      rb_om_cnt_q   <= rb_om_cnt_n;
+      rb_om_start_q <= rb_om_start_n;
+    end
+  end
+
   // Compute the next list state per VC
   reg [NV-1:0] rb_cons_ram;
   reg [NV-1:0] rb_cons_tail;
@@ -304,6 +445,9 @@ module tbl_rxbuf #(
   reg [NV-1:0] rb_ram_down;
   reg [NV-1:0] rb_wq_up;
   reg [NV-1:0] rb_wq_down;
+  reg [NV-1:0] rb_wq_counted;
+  reg [NV-1:0] rb_wq_join;
+  reg [3:0] rb_wq_sum[0:NV-1];
 
   always @* begin
     for (v = 0; v < NV; v = v + 1) begin
@@ -343,9 +487,17 @@ module tbl_rxbuf #(
       end
       rb_ram_nz_n[v] = rb_app[v] || (rb_cons_ram[v] ? rb_ram_many_q[v] : rb_ram_nz_q[v]);
 
-      rb_wq_up[v] = rb_push_taken[v] && !rb_app[v];
-      rb_wq_down[v] = rb_app[v] && !rb_push_taken[v];
-      if (rb_wq_up[v]) begin
+      // Held rows join the VC's queue count when their message completes
+      rb_wq_counted[v] = rb_push_taken[v] && !rb_push_held[v];
+      rb_wq_join[v] = rb_commit && (rb_om_vc_q == v[2:0]) && (rb_held_count != 2'd0);
+      rb_wq_up[v] = rb_wq_counted[v] && !rb_app[v];
+      rb_wq_down[v] = rb_app[v] && !rb_wq_counted[v];
+      rb_wq_sum[v] = rb_wq_rows_q[v] + {2'd0, rb_held_count} + {3'd0, rb_wq_counted[v]} -
+          {3'd0, rb_app[v]};
+      if (rb_wq_join[v]) begin
+        rb_wq_rows_n[v] = rb_wq_sum[v];
+        rb_wq_nz_n[v]   = (rb_wq_sum[v] != 4'd0);
+      end else if (rb_wq_up[v]) begin
         rb_wq_rows_n[v] = rb_wq_rows_inc_q[v];
         rb_wq_nz_n[v]   = 1'b1;
       end else if (rb_wq_down[v]) begin
@@ -357,11 +509,10 @@ module tbl_rxbuf #(
       end
 
       if (rb_cons_ram[v]) rb_rd_off_n[v] = 3'd0;
-      else if (rb_cons_tail[v]) rb_rd_off_n[v] = rb_tail_cnt[3*v+:3];
+      else if (rb_cons_tail[v]) rb_rd_off_n[v] = rb_vis_cnt[v];
       else rb_rd_off_n[v] = rb_rd_off_q[v];
 
-      rb_avail_n[v] = rb_ram_nz_n[v] || rb_wq_nz_n[v] ||
-          (rb_tail_cnt_next[3*v+:3] > rb_rd_off_n[v]);
+      rb_avail_n[v] = rb_ram_nz_n[v] || rb_wq_nz_n[v] || (rb_vis_next[v] > rb_rd_off_n[v]);
     end
   end
 
@@ -389,7 +540,10 @@ module tbl_rxbuf #(
           rb_ram_rows_inc_q[v] <= rb_ram_rows_q[v];
           rb_ram_rows_dec_q[v] <= rb_ram_rows_dec_q[v] - {{(CNT_W - 1) {1'b0}}, 1'b1};
         end
-        if (rb_wq_up[v]) begin
+        if (rb_wq_join[v]) begin
+          rb_wq_rows_inc_q[v] <= rb_wq_sum[v] + 4'd1;
+          rb_wq_rows_dec_q[v] <= rb_wq_sum[v] - 4'd1;
+        end else if (rb_wq_up[v]) begin
           rb_wq_rows_inc_q[v] <= rb_wq_rows_inc_q[v] + 4'd1;
           rb_wq_rows_dec_q[v] <= rb_wq_rows_q[v];
         end else if (rb_wq_down[v]) begin
@@ -448,7 +602,7 @@ module tbl_rxbuf #(
   always @* begin
     for (g = 0; g < NCONS; g = g + 1) begin
       rb_req_first[3*g+:3] = rb_rd_off_q[rb_req_vc[g]];
-      rb_req_tail_cnt[3*g+:3] = rb_tail_cnt[3*rb_req_vc[g]+:3];
+      rb_req_tail_cnt[3*g+:3] = rb_vis_cnt[rb_req_vc[g]];
       rb_req_tail_row[RW*g+:RW] = rb_tail_row[RW*rb_req_vc[g]+:RW];
     end
   end
@@ -475,6 +629,54 @@ module tbl_rxbuf #(
 
   assign rb_vc_avail = rb_avail_q;
 
+  // Credit every slot dropped in the unpacker or taken back by an abort to
+  // its own (VC, pool) pair, as a consumer's free would be
+  reg [4:0] rb_drop_cnt_q[0:2*NV-1];
+  reg [2*NV-1:0] rb_drop_valid_q;
+  integer pr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_drop_valid_q <= {2 * NV{1'b0}};
+      for (pr = 0; pr < 2 * NV; pr = pr + 1) rb_drop_cnt_q[pr] <= 5'd0;
+    end else begin
+      for (pr = 0; pr < 2 * NV; pr = pr + 1) begin
+        rb_drop_cnt_q[pr] <= ((up_valid && up_drop_mask[pr]) ? {1'b0, up_drop_cnt[4*pr+:4]} : 5'd0) +
+            ((rb_abort && {rb_om_vc_q, rb_om_pool_q} == pr[3:0]) ? rb_om_cnt_q : 5'd0);
+        rb_drop_valid_q[pr] <= !lc_flush && ((up_valid && up_drop_mask[pr]) ||
+            (rb_abort && {rb_om_vc_q, rb_om_pool_q} == pr[3:0]));
+      end
+    end
+  end
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < 2 * NV; gp = gp + 1) begin : g_drop
+      assign rb_drop_cnt[5*gp+:5] = rb_drop_cnt_q[gp];
+    end
+  endgenerate
+
+  assign rb_drop_valid = rb_drop_valid_q;
+
+  // Stop taking messages while the free rows less the queued rows fall below
+  // 16. The flag is formed from registers and reaches the unpacker's second
+  // stage a cycle later, so the beats of two cycles still come in, each
+  // completing at most 8 rows.
+  reg [10:0] rb_rows_free;
+  reg rb_room_low_q;
+
+  always @* begin
+    rb_rows_free = 11'd0;
+    for (g = 0; g < NB; g = g + 1) rb_rows_free = rb_rows_free + {2'd0, rb_free_count[9*g+:9]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rb_room_low_q <= 1'b0;
+    else rb_room_low_q <= (rb_rows_free < {7'd0, rb_wq_count} + 11'd16);
+  end
+
+  assign rb_room_low = rb_room_low_q;
+
   // Count pool occupancy
   /* verilator lint_off UNUSEDSIGNAL */
   wire [16*TBL_CNT_W-1:0] rb_occ;
@@ -482,7 +684,7 @@ module tbl_rxbuf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   tbl_rxbuf_occ #(
-      .NCONS(NCONS)
+      .NCONS(NCONS + 1)
   ) u_occ (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -491,10 +693,10 @@ module tbl_rxbuf #(
       .up_slot_valid(up_slot_valid),
       .up_slot_vc   (up_slot_vc),
       .up_slot_pool (up_slot_pool),
-      .cn_free_valid(cn_free_valid),
-      .cn_free_vc   (cn_free_vc),
-      .cn_free_pool (cn_free_pool),
-      .cn_free_cnt  (cn_free_cnt),
+      .cn_free_valid({rb_abort, cn_free_valid}),
+      .cn_free_vc   ({rb_om_vc_q, cn_free_vc}),
+      .cn_free_pool ({rb_om_pool_q, cn_free_pool}),
+      .cn_free_cnt  ({rb_om_cnt_q, cn_free_cnt}),
       .oc_occ       (rb_occ),
       .oc_shared    (rb_occ_shared),
       .ev_overflow  (ev_overflow)

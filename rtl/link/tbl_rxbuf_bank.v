@@ -8,6 +8,7 @@ module tbl_rxbuf_bank #(
     input wire lc_flush,
     input wire up_valid,
     input wire [7:0] up_slot_valid,
+    input wire [4:0] bk_abort_slots,
     input wire bk_wq_valid,
     input wire [1023:0] bk_wq_row,
     input wire [NCONS-1:0] bk_want_ram,
@@ -66,7 +67,8 @@ module tbl_rxbuf_bank #(
   // Q + S / 8. Writing whenever 8Q + S >= 64 therefore keeps Q at 8 or
   // less. Below that the row waits for a bank that no consumer reads.
   // 8Q + S counts the slots not yet written to a bank, since a completed row
-  // moves its 8 slots from S to 8Q, so it is kept in one register.
+  // moves its 8 slots from S to 8Q, so it is kept in one register. An
+  // aborted message takes its slots out of Q and S together.
   reg [6:0] bk_unwritten_q;
   reg [3:0] bk_beat_slots;
   reg [1:0] bk_force_bank;
@@ -90,7 +92,9 @@ module tbl_rxbuf_bank #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bk_unwritten_q <= 7'd0;
     else if (lc_flush) bk_unwritten_q <= 7'd0;
-    else bk_unwritten_q <= bk_unwritten_q + {3'd0, bk_beat_slots} - {3'd0, bk_wr_en, 3'd0};
+    else
+      bk_unwritten_q <= bk_unwritten_q + {3'd0, bk_beat_slots} - {3'd0, bk_wr_en, 3'd0} -
+          {2'd0, bk_abort_slots};
   end
 
   // Grant each bank to one reader, round robin. A forced row write takes

@@ -8,9 +8,15 @@ module tbl_rxbuf_gather (
     input wire [7:0] up_slot_valid,
     input wire [23:0] up_slot_vc,
     input wire [1023:0] up_slots,
+    input wire ga_abort,
+    input wire [2:0] ga_abort_vc,
+    input wire [2:0] ga_abort_cnt,
+    input wire ga_restore,
+    input wire [1023:0] ga_restore_row,
     output wire [8*1024-1:0] ga_tail_row,
     output wire [8*3-1:0] ga_tail_cnt,
     output wire [8*3-1:0] ga_tail_cnt_next,
+    output wire [8*5-1:0] ga_tail_sum,
     output wire [7:0] ga_done,
     output wire [8*1024-1:0] ga_done_row
 );
@@ -48,6 +54,19 @@ module tbl_rxbuf_gather (
     end
   end
 
+  // Take the tail of an aborted message back to where the message started.
+  // When the row that holds its start has already been queued, the slots
+  // ahead of the start come back from that row.
+  reg [2:0] ga_base[0:NV-1];
+  reg [NV-1:0] ga_back;
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1) begin
+      ga_back[v] = ga_abort && (ga_abort_vc == v[2:0]);
+      ga_base[v] = ga_back[v] ? ga_abort_cnt : ga_cnt_q[v];
+    end
+  end
+
   // Count the earlier slots of each slot's VC, each count on its own, and the
   // place each tail position expects, from registers. A slot goes to the
   // position whose expected count it has, so no slot waits for the places of
@@ -60,7 +79,7 @@ module tbl_rxbuf_gather (
       for (k = 0; k < NS; k = k + 1) begin
         ga_before[v][k] = 3'd0;
         for (j = 0; j < k; j = j + 1) ga_before[v][k] = ga_before[v][k] + {2'd0, ga_match[NS*v+j]};
-        ga_want[v][k] = k[2:0] - ga_cnt_q[v];
+        ga_want[v][k] = k[2:0] - ga_base[v];
       end
     end
   end
@@ -104,10 +123,11 @@ module tbl_rxbuf_gather (
 
   always @* begin
     for (v = 0; v < NV; v = v + 1) begin
-      ga_sum[v] = {2'd0, ga_cnt_q[v]} + {1'b0, ga_total[v]};
+      ga_sum[v] = {2'd0, ga_base[v]} + {1'b0, ga_total[v]};
       for (p = 0; p < NS; p = p + 1) begin
-        if (p[2:0] < ga_cnt_q[v]) ga_done_r[RW*v+SW*p+:SW] = ga_tail_q[RW*v+SW*p+:SW];
-        else ga_done_r[RW*v+SW*p+:SW] = ga_in_slot[v][p];
+        if (p[2:0] >= ga_base[v]) ga_done_r[RW*v+SW*p+:SW] = ga_in_slot[v][p];
+        else if (ga_back[v] && ga_restore) ga_done_r[RW*v+SW*p+:SW] = ga_restore_row[SW*p+:SW];
+        else ga_done_r[RW*v+SW*p+:SW] = ga_tail_q[RW*v+SW*p+:SW];
       end
     end
   end
@@ -128,6 +148,8 @@ module tbl_rxbuf_gather (
     for (v = 0; v < NV; v = v + 1) begin
       for (p = 0; p < NS; p = p + 1) begin
         if (ga_in_we[v][p]) ga_tail_q[RW*v+SW*p+:SW] <= ga_in_slot[v][p];
+        else if (ga_back[v] && ga_restore && p[2:0] < ga_abort_cnt)
+          ga_tail_q[RW*v+SW*p+:SW] <= ga_restore_row[SW*p+:SW];
       end
     end
   end
@@ -137,6 +159,7 @@ module tbl_rxbuf_gather (
     for (gv = 0; gv < NV; gv = gv + 1) begin : g_out
       assign ga_tail_cnt[3*gv+:3] = ga_cnt_q[gv];
       assign ga_tail_cnt_next[3*gv+:3] = ga_sum[gv][2:0];
+      assign ga_tail_sum[5*gv+:5] = ga_sum[gv];
       assign ga_done[gv] = ga_sum[gv][3];
     end
   endgenerate

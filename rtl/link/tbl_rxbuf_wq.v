@@ -6,13 +6,20 @@ module tbl_rxbuf_wq (
     input wire lc_flush,
     input wire [7:0] wq_push,
     input wire [8*1024-1:0] wq_push_row,
+    input wire [7:0] wq_push_last,
+    input wire [7:0] wq_push_held,
     output wire [7:0] wq_push_taken,
+    input wire wq_commit,
+    input wire wq_abort,
+    output wire [1:0] wq_held_count,
+    output wire [1023:0] wq_held_row,
     output wire wq_drop,
     input wire wq_pop,
     input wire wq_pop_sure,
     output wire wq_head_valid,
     output wire [2:0] wq_head_vc,
     output wire [1023:0] wq_head_row,
+    output wire wq_head_held,
     output wire [3:0] wq_count
 );
 
@@ -33,6 +40,8 @@ module tbl_rxbuf_wq (
   reg [3:0] wq_cnt_q;
   reg [3:0] wq_cnt_dec_q;
   reg [2:0] wq_rd_inc_q;
+  reg [1:0] wq_held_q;
+  reg [DEPTH-1:0] wq_held_at_q;
 
   integer v;
   integer i;
@@ -43,17 +52,38 @@ module tbl_rxbuf_wq (
   // path. The writer forces that pop whenever the room could run short.
   // The rows taken are a prefix of the pushing VCs, so each order is a count
   // of the pushes before it, and no take waits for the takes before it.
+  // The row of the VC whose message is open at the end of the beat goes
+  // after every other row of the beat, so a held row, which holds slots of
+  // that message, is always among the newest. That VC is known early from
+  // the unpacker's registers, which keeps the mask off the late push.
   reg [3:0] wq_order[0:NV-1];
   reg [3:0] wq_space;
   reg [3:0] wq_taken_n;
   reg [NV-1:0] wq_taken;
+  reg [NV-1:0] wq_push_open;
+  reg [3:0] wq_held_n;
+  reg [2:0] wq_wr_base;
+  reg [3:0] wq_cnt_base;
+  reg [3:0] wq_cnt_dec_base;
+
+  // Take back the held rows at an abort
+  always @* begin
+    wq_held_n = {2'd0, wq_held_q};
+    wq_wr_base = wq_abort ? wq_wr_q - wq_held_n[2:0] : wq_wr_q;
+    wq_cnt_base = wq_abort ? wq_cnt_q - wq_held_n : wq_cnt_q;
+    wq_cnt_dec_base = wq_abort ? wq_cnt_dec_q - wq_held_n : wq_cnt_dec_q;
+  end
 
   always @* begin
-    wq_space   = DEPTH_N - wq_cnt_q + {3'd0, wq_pop_sure};
+    wq_space   = DEPTH_N - wq_cnt_base + {3'd0, wq_pop_sure};
     wq_taken_n = 4'd0;
+    for (v = 0; v < NV; v = v + 1) wq_push_open[v] = wq_push[v] & ~wq_push_last[v];
     for (v = 0; v < NV; v = v + 1) begin
       wq_order[v] = 4'd0;
-      for (i = 0; i < v; i = i + 1) wq_order[v] = wq_order[v] + {3'd0, wq_push[i]};
+      for (i = 0; i < NV; i = i + 1) begin
+        if (i != v && (i < v || wq_push_last[v]))
+          wq_order[v] = wq_order[v] + {3'd0, wq_push_open[i]};
+      end
       wq_taken[v] = wq_push[v] && (wq_order[v] < wq_space);
       wq_taken_n  = wq_taken_n + {3'd0, wq_taken[v]};
     end
@@ -71,7 +101,7 @@ module tbl_rxbuf_wq (
       wq_in_vc[e]  = 3'd0;
       wq_in_row[e] = {RW{1'b0}};
       for (v = 0; v < NV; v = v + 1) begin
-        wq_slot = wq_wr_q + wq_order[v][2:0];
+        wq_slot = wq_wr_base + wq_order[v][2:0];
         wq_sel[e][v] = wq_taken[v] && (wq_slot == e[2:0]);
         if (wq_sel[e][v]) wq_in_vc[e] = wq_in_vc[e] | v[2:0];
         wq_in_row[e] = wq_in_row[e] | (wq_push_row[RW*v+:RW] & {RW{wq_sel[e][v]}});
@@ -99,9 +129,30 @@ module tbl_rxbuf_wq (
         wq_rd_q <= wq_rd_inc_q;
         wq_rd_inc_q <= wq_rd_inc_q + 3'd1;
       end
-      wq_wr_q <= wq_wr_q + wq_taken_n[2:0];
-      wq_cnt_q <= wq_pop ? wq_cnt_dec_q + wq_taken_n : wq_cnt_q + wq_taken_n;
-      wq_cnt_dec_q <= wq_pop ? wq_cnt_dec_q + wq_taken_n - 4'd1 : wq_cnt_q + wq_taken_n - 4'd1;
+      wq_wr_q <= wq_wr_base + wq_taken_n[2:0];
+      wq_cnt_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n : wq_cnt_base + wq_taken_n;
+      wq_cnt_dec_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n - 4'd1 :
+          wq_cnt_base + wq_taken_n - 4'd1;
+    end
+  end
+
+  // Count the held rows and mark them. A commit releases them, and an abort
+  // takes them back above.
+  wire wq_held_in = |(wq_taken & wq_push_held);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_held_q <= 2'd0;
+      wq_held_at_q <= {DEPTH{1'b0}};
+    end else if (lc_flush) begin
+      wq_held_q <= 2'd0;
+      wq_held_at_q <= {DEPTH{1'b0}};
+    end else begin
+      wq_held_q <= ((wq_commit || wq_abort) ? 2'd0 : wq_held_q) + {1'b0, wq_held_in};
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        if (|wq_sel[e]) wq_held_at_q[e] <= |(wq_sel[e] & wq_push_held);
+        else if (wq_commit || wq_abort) wq_held_at_q[e] <= 1'b0;
+      end
     end
   end
 
@@ -118,6 +169,13 @@ module tbl_rxbuf_wq (
   assign wq_push_taken = wq_taken;
   assign wq_drop = |(wq_push & ~wq_taken);
   assign wq_head_valid = (wq_cnt_q != 4'd0);
+  assign wq_head_held = wq_held_at_q[wq_rd_q];
+  assign wq_held_count = wq_held_q;
+
+  // The oldest held row, read at an abort to restore the part of it that was
+  // whole before the open message
+  wire [2:0] wq_held_first = wq_wr_q - wq_held_n[2:0];
+  assign wq_held_row = wq_row_q[RW*wq_held_first+:RW];
   assign wq_head_vc = wq_vc_q[wq_rd_q];
   assign wq_head_row = wq_row_q[RW*wq_rd_q+:RW];
   assign wq_count = wq_cnt_q;
