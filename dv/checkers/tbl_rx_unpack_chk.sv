@@ -11,6 +11,7 @@ module tbl_rx_unpack_chk (
     input logic [23:0] up_slot_vc,
     input logic [7:0] up_slot_som,
     input logic [7:0] up_slot_eom,
+    input logic up_abort,
     input logic ev_malformed,
     input logic up_carry_q,
     input logic [4:0] up_carry_left_q,
@@ -29,8 +30,9 @@ module tbl_rx_unpack_chk (
   logic [4:0] count_d;
   logic stream_ok;
 
+  // An abort takes back the message left open by the beats before
   always_comb begin
-    open_d = open_q;
+    open_d = open_q && !up_abort;
     vc_d = vc_q;
     count_d = count_q;
     stream_ok = 1'b1;
@@ -51,9 +53,6 @@ module tbl_rx_unpack_chk (
     end
   end
 
-  // Take the unpacker's own carry after a malformed beat, whose slots need
-  // not form a stream. The count restarts there, so the length check is
-  // loose for that message.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
@@ -61,10 +60,6 @@ module tbl_rx_unpack_chk (
       count_q <= '0;
     end else if (lc_flush) begin
       open_q  <= 1'b0;
-      count_q <= '0;
-    end else if (up_valid && ev_malformed) begin
-      open_q <= up_carry_q;
-      vc_q <= up_carry_vc_q;
       count_q <= '0;
     end else if (up_valid) begin
       open_q <= open_d;
@@ -85,7 +80,9 @@ module tbl_rx_unpack_chk (
       ru_beat, 2
   ) |-> !up_slot_valid[0]);
   a_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) up_valid && !ev_malformed |-> stream_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) up_valid |-> stream_ok);
+  a_abort_open :
+  assert property (@(posedge clk) disable iff (!rst_n) up_abort |-> up_valid && open_q);
   a_malformed_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ev_malformed |-> up_valid);
   a_carry_bound :
@@ -108,6 +105,7 @@ bind tbl_rx_unpack tbl_rx_unpack_chk u_chk (
     .up_slot_vc     (up_slot_vc),
     .up_slot_som    (up_slot_som),
     .up_slot_eom    (up_slot_eom),
+    .up_abort       (up_abort),
     .ev_malformed   (ev_malformed),
     .up_carry_q     (up_carry_q),
     .up_carry_left_q(up_carry_left_q),

@@ -144,14 +144,16 @@ module tbl_rxbuf_chk #(
       end
     end
 
+    // A waiting request may be dropped in a flush cycle, and only then
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=> cn_req_valid[g]);
+        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=> cn_req_valid[g] || lc_flush);
     a_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=> $stable(
+        cn_req_valid[g] && !cn_req_ready[g] && !lc_flush |=>
+        $stable(
         cn_req_vc[3*g+:3]
-    ));
+    ) || (lc_flush && !cn_req_valid[g]));
     a_accept_avail :
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> rb_vc_avail[cn_req_vc[3*g+:3]]);
     a_rsp_latency :
