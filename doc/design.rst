@@ -186,6 +186,16 @@ counts are registered without the check that the message's slots fit, and the
 second stage applies that check when it updates the carried message, which
 keeps the count arithmetic off the slot checks.
 
+A message found bad inside one beat loses all its slots of that beat. When the
+message was carried in from an earlier beat, the second stage sets
+``up_abort`` and the receive buffer takes back the slots it already holds.
+The slots that follow a bad message up to the next header are dropped with it,
+and the unpacker stays in that discard state across beats, so a malformed
+message is counted once. Every dropped slot is counted in ``up_drop_cnt``
+against the (VC, pool) pair of the last header before it. While the receive
+buffer raises ``rb_room_low``, every message that starts is dropped whole, the
+carried one is aborted, and ``ev_nofit`` is set.
+
 Receive buffer
 --------------
 
@@ -210,11 +220,34 @@ Writing slots
 
 Every beat with ``up_valid`` set appends its valid slots, in slot order, to the
 slot stream of the VC named in ``up_slot_vc``. The buffer has no ready signal,
-so the sender's credits must cover every slot. A slot written in cycle t can be
-requested from cycle t+1. ``up_slot_som`` and ``up_slot_eom`` are not used.
+so the sender's credits must cover every slot.
 
-Slot i of a VC's stream (counted from the last flush or reset) is kept at
-position i mod 8 of its row, and every response returns the row in place.
+Slot i of a VC's stream (counted from the last flush or reset, without the
+slots taken back by aborts) is kept at position i mod 8 of its row, and every
+response returns the row in place.
+
+Messages are contiguous in the slot stream, so at most one message is open at
+the end of a beat. The buffer keeps its VC, pool, slot count and the tail
+position of its first slot. A slot becomes visible to its consumer in the
+cycle after the last slot of its message is written. Rows that hold slots of
+the open message are pushed into the row-write queue held, after every other
+row of their beat, so the held rows are always the newest entries. A held row
+is not written to a bank, and it joins its VC's queue count when the message
+completes. The whole messages that share the first held row with the open
+message are not visible until then either.
+
+An abort (``up_abort``) takes the open message back in the cycle of its beat.
+The row-write queue drops its held rows, the VC's tail count returns to the
+position of the message's first slot, and when that row was already queued
+the slots ahead of that position are copied back from it into the tail row.
+The beat's own slots then follow from that position. The aborted slots are
+freed from the pool occupancy.
+
+The buffer returns the slots it never delivers as ``rb_drop_cnt``, one 5-bit
+count for each (VC, pool) pair, registered, made of the slots the unpacker
+dropped and the slots of an aborted message. The link adds them to the
+consumers' frees in the credit return, so every slot the sender charged is
+credited once.
 
 Reading slots
 ~~~~~~~~~~~~~
@@ -224,8 +257,7 @@ and VC g when NCONS is 8. The buffer uses only the low bits of ``cn_req_vc``
 that select a VC inside the group.
 
 ``rb_vc_avail[v]`` is registered. In cycle t it is set exactly when VC v holds
-a slot that was written before cycle t and was not taken by a request accepted
-before cycle t. A request should only be raised for a VC whose bit is set, and
+a visible slot that was not taken by a request accepted before cycle t. A request should only be raised for a VC whose bit is set, and
 it must be held with a stable VC until ``cn_req_ready`` is set.
 
 A request accepted in cycle t is answered in cycle t+2.
@@ -240,7 +272,7 @@ A request accepted in cycle t is answered in cycle t+2.
    * - ``rb_rsp_first``
      - i mod 8, where i is the stream index of the first slot not yet taken
    * - ``rb_rsp_count``
-     - min(8 - first, slots written before cycle t and not yet taken), at least 1
+     - min(8 - first, slots visible in cycle t and not yet taken), at least 1
    * - ``rb_rsp_row``
      - the row with the returned slots at positions first to first + count - 1;
        other positions hold no defined value
@@ -276,13 +308,26 @@ the tail rows, the row is written ahead of the readers once 8Q + S >= 64: it
 takes the next bank with a free row and that bank's reader waits one cycle.
 Because one beat adds at most one row to Q + S / 8, the queue never holds more
 than 8 rows, also when all four banks are read back to back (which happens when
-stalled streams are released in the switch build).
+stalled streams are released in the switch build). A held row at the head is
+written only in the cycle its message completes, so held rows are not covered
+by that bound. With two held rows the completing beat still fits, because the
+row of 8Q + S >= 64 is then written in the same cycle. Three held rows, which
+need a message of 18 or 19 slots starting at tail position 6 or 7, followed in
+the completing beat by one-slot messages that complete the rows of all seven
+other VCs, would need a ninth entry.
+
+``rb_room_low`` is registered and set while the free rows of the four banks
+less the queued rows fall below 16. It reaches the unpacker's second stage
+one cycle later, so the beats of two cycles still arrive after it rises, and
+each completes at most 8 rows. Every row the queue takes therefore has a free
+row in a bank.
 
 Flush and reset
 ~~~~~~~~~~~~~~~
 
-``lc_flush`` empties the buffer in the cycle it is set: the beat and the frees
-of that cycle are dropped, and every count restarts from zero. A request
+``lc_flush`` empties the buffer in the cycle it is set: the beat, the frees and
+the drop counts of that cycle are dropped, the open message and the held rows
+are cleared, and every count restarts from zero. A request
 accepted in that cycle is still answered, with the data it took. While
 ``rst_n`` is low every output is 0.
 
@@ -296,7 +341,9 @@ Figures
      - Value
    * - Request to response
      - 2 cycles
-   * - Beat to ``rb_vc_avail``
+   * - Last slot of a message to ``rb_vc_avail``
+     - 1 cycle
+   * - Beat to ``rb_drop_cnt``
      - 1 cycle
    * - Beat to ``ev_overflow``
      - 3 cycles

@@ -317,8 +317,10 @@ slots, two otherwise. Strobe bit ``16d+b`` enables byte ``b`` of data slot
 A receiver counts a message as malformed when its header gives more than 16
 data slots, when a header slot appears inside a message, when a data or strobe
 slot appears outside one, or when the strobe slots do not match the header. It
-then resynchronizes at the next header slot. Empty slots inside a message are
-skipped.
+then resynchronizes at the next header slot. Nothing of a malformed message is
+delivered, and the slots up to the next header slot belong to it. Its slots
+are freed as those of a response on a request VC are, each one to the VC and
+pool of the last header before it. Empty slots inside a message are skipped.
 
 Source and destination dies, and a tag in every response, let a switch route
 each response back to its requester and let the requester match write
@@ -632,11 +634,18 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                 side initializes again                           end as given below the table; HBM
                                                                                  responses of earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
-pool or cap overflow            message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
+pool or cap overflow            message kept if it fits the buffer, counted;     ``CNT_PROTOCOL``, IRQ bit 5
+                                one that does not fit is dropped whole
 malformed header or slot kinds  receiver resynchronizes at the next header       ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
+
+A message fits the buffer while the receiver has 16 or more free rows beyond
+the rows it is writing. The slots of a dropped message are freed as those of a
+malformed one. ``CNT_PROTOCOL`` counts the cycles in which a message is found
+malformed, a message is dropped or a pool overflows, so two such events in one
+cycle count once.
 
 At a link failure or a peer reset, a piece whose response has reached the
 receive buffer before the flush is returned with its data and status, and every
