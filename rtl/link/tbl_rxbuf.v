@@ -154,7 +154,9 @@ module tbl_rxbuf #(
   wire [2:0] rb_wq_vc;
   wire [RW-1:0] rb_wq_row;
   wire rb_wq_head_held;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] rb_wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rb_wr_en;
   wire rb_must_write;
 
@@ -270,8 +272,8 @@ module tbl_rxbuf #(
   wire [NB*9-1:0] rb_free_count;
   wire [NB-1:0] rb_wr_bank_oh;
   wire rb_wr_steal;
-  wire [6:0] rb_unwritten;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] rb_unwritten;
   wire [AW-1:0] rb_wr_id;
   wire [NB*RW-1:0] rb_bank_rdata;
 
@@ -658,10 +660,11 @@ module tbl_rxbuf #(
 
   assign rb_drop_valid = rb_drop_valid_q;
 
-  // Stop taking messages while the free rows less the queued rows fall below
-  // 16. The flag is formed from registers and reaches the unpacker's second
-  // stage a cycle later, so the beats of two cycles still come in, each
-  // completing at most 8 rows.
+  // Stop taking messages while the free rows could not take the slots not yet
+  // written (8Q + S) and two more beats. The flag is formed from registers
+  // and reaches the unpacker's second stage a cycle later, so the beats of two
+  // cycles still come in. A sender within its credits never sets it, because
+  // the pools hold 1,008 rows and each VC's head row wastes at most 7 slots.
   reg [10:0] rb_rows_free;
   reg rb_room_low_q;
 
@@ -672,7 +675,7 @@ module tbl_rxbuf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rb_room_low_q <= 1'b0;
-    else rb_room_low_q <= (rb_rows_free < {7'd0, rb_wq_count} + 11'd16);
+    else rb_room_low_q <= ({rb_rows_free, 3'd0} < {7'd0, rb_unwritten} + 14'd16);
   end
 
   assign rb_room_low = rb_room_low_q;
