@@ -316,11 +316,13 @@ need a message of 18 or 19 slots starting at tail position 6 or 7, followed in
 the completing beat by one-slot messages that complete the rows of all seven
 other VCs, would need a ninth entry.
 
-``rb_room_low`` is registered and set while the free rows of the four banks
-less the queued rows fall below 16. It reaches the unpacker's second stage
-one cycle later, so the beats of two cycles still arrive after it rises, and
-each completes at most 8 rows. Every row the queue takes therefore has a free
-row in a bank.
+``rb_room_low`` is registered and set while eight times the free rows of the
+four banks is less than 8Q + S + 16. It reaches the unpacker's second stage one
+cycle later, so the beats of two cycles (16 slots) still arrive after it rises.
+Every row the queue takes therefore has a free row in a bank. A sender within
+its credits never sets it: the pools hold 1,008 rows of slots, and the head
+row of each VC holds at most 7 slots already read, so 8 x free - (8Q + S) stays
+at 72 or more.
 
 Flush and reset
 ~~~~~~~~~~~~~~~

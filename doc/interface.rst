@@ -641,9 +641,10 @@ FIXED burst                     not sent                                        
 HBM error response              carried back in the response message             the same code on B or R
 ==============================  ===============================================  ========================================
 
-A message fits the buffer while the receiver has 16 or more free rows beyond
-the rows it is writing. The slots of a dropped message are freed as those of a
-malformed one. ``CNT_PROTOCOL`` counts the cycles in which a message is found
+A message fits the buffer while the receiver's free rows can take every slot
+it has received and not yet stored, plus 16 slots. A sender that keeps to its
+credits never fills it that far. The slots of a dropped message are freed as
+those of a malformed one. ``CNT_PROTOCOL`` counts the cycles in which a message is found
 malformed, a message is dropped or a pool overflows, so two such events in one
 cycle count once.
 
