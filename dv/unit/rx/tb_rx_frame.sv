@@ -346,10 +346,19 @@ module tb_rx_frame;
         put(SK_STRB, rand_slot(), vc, pool);
         repeat (3) put(SK_DATA, rand_slot(), vc, pool);
       end
-      default: begin
+      4: begin
         put(SK_HDR, header(OP_WRITE, vc, pool, 10, 1'b1), vc, pool);
         put(SK_STRB, rand_slot(), vc, pool);
         repeat (10) put(SK_DATA, rand_slot(), vc, pool);
+      end
+      5: begin
+        put(SK_HDR, header(OP_WRITE, vc, pool, 17, 1'b0), vc, pool);
+        repeat ($urandom_range(4, 0)) put(SK_DATA, rand_slot(), vc, pool);
+      end
+      default: begin
+        // A good message, then data slots outside any message
+        good_message(vc, pool, $urandom_range(16, 0), 1'b0);
+        repeat ($urandom_range(3, 1)) put(SK_DATA, rand_slot(), vc, pool);
       end
     endcase
   endtask
@@ -596,6 +605,39 @@ module tb_rx_frame;
     check(flush_cases > 0, "no flush came after a waiting request");
   endtask
 
+  // Random good and malformed messages on every VC, in ragged flits: every
+  // good message arrives intact and every pair's charged slots come back
+  task automatic test_malformed_random(input int count);
+    int bad;
+    int ev0;
+    $display("tb_rx_frame: %0d random messages, about one in five malformed", count);
+    bad = 0;
+    ev0 = protocol_events;
+    for (int m = 0; m < count; m++) begin
+      int vc;
+      bit pool;
+      vc   = $urandom_range(NV - 1, 0);
+      pool = 1'($urandom_range(1, 0));
+      if ($urandom_range(4, 0) == 0) begin
+        bad_message($urandom_range(6, 1), vc, pool);
+        bad++;
+      end else begin
+        good_message(vc, pool, $urandom_range(16, 0), ($urandom_range(3, 0) == 0));
+      end
+      if (tx_kind_q.size() > 60) flush_tx(1'b1);
+    end
+    // End on a good message so that the last malformed one is closed
+    good_message(0, 1'b0, 0, 1'b0);
+    flush_tx(1'b1);
+    drain(20000);
+    wait_cycles(300);
+    check_credit();
+    $display("tb_rx_frame: %0d malformed messages sent, %0d protocol events", bad,
+             protocol_events - ev0);
+    check(protocol_events - ev0 > 0 && protocol_events - ev0 <= bad, $sformatf(
+          "%0d protocol events for %0d malformed messages", protocol_events - ev0, bad));
+  endtask
+
   // Fill every tail row to 7 slots, then complete the open message on VC 0
   // in a beat that also completes the rows of the seven other VCs. With two
   // held rows the message is a 10-slot write whose header lands on tail
@@ -660,6 +702,7 @@ module tb_rx_frame;
       "overrun": test_overrun();
       "restart": test_restart(12);
       "held2": test_held(2);
+      "malformed_random": test_malformed_random(3000);
       "held3": test_held(3);
       default: begin
         $error("unknown test %s", test_name);
