@@ -202,7 +202,7 @@ Receive buffer
 The receive buffer (``tbl_rxbuf``) stores the payload slots of accepted data
 flits until a consumer reads them. Each VC keeps a linked list of 8-slot rows.
 Incoming slots are first gathered in a tail row per VC, held in flops. A full
-row moves to an 8-entry row-write queue and from there to one of four
+row moves to a 16-entry row-write queue and from there to one of four
 single-port banks of 256 rows of 1,024 bits. Each bank keeps its own free list
 and the successor pointers of its own rows. The bank grants, the row writes,
 the free lists and the banks are placed in ``tbl_rxbuf_bank``, while the lists
@@ -306,15 +306,15 @@ for a bank that no consumer reads in that cycle and takes the first such bank
 with a free row after the bank written last. With Q rows queued and S slots in
 the tail rows, the row is written ahead of the readers once 8Q + S >= 64: it
 takes the next bank with a free row and that bank's reader waits one cycle.
-Because one beat adds at most one row to Q + S / 8, the queue never holds more
-than 8 rows, also when all four banks are read back to back (which happens when
-stalled streams are released in the switch build). A held row at the head is
-written only in the cycle its message completes, so held rows are not covered
-by that bound. With two held rows the completing beat still fits, because the
-row of 8Q + S >= 64 is then written in the same cycle. Three held rows, which
-need a message of 18 or 19 slots starting at tail position 6 or 7, followed in
-the completing beat by one-slot messages that complete the rows of all seven
-other VCs, would need a ninth entry.
+Because one beat adds at most one row to Q + S / 8, the rows that are not held
+never number more than 8, also when all four banks are read back to back (which
+happens when stalled streams are released in the switch build). A held row at
+the head is written only in the cycle its message completes, so held rows are
+not covered by that bound. Only one message is open on the link at a time, and
+a message of at most 19 slots holds at most three rows before its last beat (18
+or 19 slots from tail position 6 or 7), so the queue has 16 entries and never
+holds more than 11 rows. The checker asserts both the bound of 11 and that no
+row is ever refused.
 
 ``rb_room_low`` is registered and set while eight times the free rows of the
 four banks is less than 8Q + S + 16. It reaches the unpacker's second stage one
@@ -352,7 +352,7 @@ Figures
    * - Rows
      - 1,024 (4 banks of 256)
    * - Row-write queue
-     - 8 rows
+     - 16 rows (11 used at most)
 
 Switch-port egress
 ~~~~~~~~~~~~~~~~~~
@@ -884,7 +884,7 @@ source queue stages            20 x 2 rows of 1,024 bits              flops
 packer held fetch              3 rows of 1,024 bits                   flops
 packer open flit               23 slots of 128 bits                   flops
 receive tail rows              8 rows of 1,024 bits                   flops
-receive row-write queue        8 rows of 1,024 bits                   flops
+receive row-write queue        16 rows of 1,024 bits                  flops
 receive bank write row         1 row of 1,024 bits                    flops
 commit flit entries            3 x 2,048 bits                         flops
 read tag fields                4 ports x 256 x 26 bits                8 register files

@@ -15,7 +15,7 @@ module tbl_rxbuf_chk #(
     input logic [NCONS*3-1:0] rb_rsp_first,
     input logic [NCONS*4-1:0] rb_rsp_count,
     input logic wq_drop,
-    input logic [3:0] wq_count,
+    input logic [4:0] wq_count,
     input logic [6:0] unwritten,
     input logic [23:0] tail_cnt,
     input logic wr_en,
@@ -69,7 +69,7 @@ module tbl_rxbuf_chk #(
   a_wq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !wq_drop);
   a_wq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count <= 5'd11);
 
   // Slots not yet written to a bank
   logic [6:0] tail_slots;
@@ -81,7 +81,7 @@ module tbl_rxbuf_chk #(
 
   a_unwritten_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unwritten == {wq_count[3:0], 3'b000} + tail_slots);
+      {1'b0, unwritten} == {wq_count, 3'b000} + {1'b0, tail_slots});
 
   // Rows and lists
   a_alloc_free_row :
@@ -188,9 +188,9 @@ module tbl_rxbuf_chk #(
       wq_over_four_q <= 1'b0;
     end else begin
       both_pools_q <= both_pools;
-      wq_over_four_q <= wq_count > 4'd4;
+      wq_over_four_q <= wq_count > 5'd4;
       cover_both_pools <= cover_both_pools + 64'($countones(both_pools & ~both_pools_q));
-      if (wq_count > 4'd4 && !wq_over_four_q) cover_wq_over_four <= cover_wq_over_four + 1;
+      if (wq_count > 5'd4 && !wq_over_four_q) cover_wq_over_four <= cover_wq_over_four + 1;
     end
   end
 

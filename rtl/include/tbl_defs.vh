@@ -40,7 +40,9 @@ localparam integer TBL_RB_ROWS = 1024;
 localparam integer TBL_RB_ROW_W = 10;
 localparam integer TBL_RB_BANKS = 4;
 localparam integer TBL_RB_BANK_ROWS = 256;
-localparam integer TBL_RB_WQ_DEPTH = 8;
+// Room for the eight rows a beat can complete, plus the three rows an open
+// message holds until its last slot arrives
+localparam integer TBL_RB_WQ_DEPTH = 16;
 localparam integer TBL_RB_RSP_LAT = 2;
 
 // Messages

@@ -155,7 +155,7 @@ module tbl_rxbuf #(
   wire [RW-1:0] rb_wq_row;
   wire rb_wq_head_held;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] rb_wq_count;
+  wire [4:0] rb_wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire rb_wr_en;
   wire rb_must_write;

@@ -20,7 +20,7 @@ module tbl_rxbuf_wq (
     output wire [2:0] wq_head_vc,
     output wire [1023:0] wq_head_row,
     output wire wq_head_held,
-    output wire [3:0] wq_count
+    output wire [4:0] wq_count
 );
 
   // Keep the shared definitions whole, most of them unused here
@@ -31,15 +31,16 @@ module tbl_rxbuf_wq (
   localparam integer NV = TBL_NUM_VC;
   localparam integer DEPTH = TBL_RB_WQ_DEPTH;
   localparam integer RW = TBL_BEAT_W;
-  localparam [3:0] DEPTH_N = 4'd8;
+  localparam integer PTR_W = 4;
+  localparam [4:0] DEPTH_N = DEPTH[4:0];
 
   reg [DEPTH*RW-1:0] wq_row_q;
   reg [2:0] wq_vc_q[0:DEPTH-1];
-  reg [2:0] wq_rd_q;
-  reg [2:0] wq_wr_q;
-  reg [3:0] wq_cnt_q;
-  reg [3:0] wq_cnt_dec_q;
-  reg [2:0] wq_rd_inc_q;
+  reg [PTR_W-1:0] wq_rd_q;
+  reg [PTR_W-1:0] wq_wr_q;
+  reg [4:0] wq_cnt_q;
+  reg [4:0] wq_cnt_dec_q;
+  reg [PTR_W-1:0] wq_rd_inc_q;
   reg [1:0] wq_held_q;
   reg [DEPTH-1:0] wq_held_at_q;
 
@@ -57,26 +58,26 @@ module tbl_rxbuf_wq (
   // that message, is always among the newest. That VC is known early from
   // the unpacker's registers, which keeps the mask off the late push.
   reg [3:0] wq_order[0:NV-1];
-  reg [3:0] wq_space;
-  reg [3:0] wq_taken_n;
+  reg [4:0] wq_space;
+  reg [4:0] wq_taken_n;
   reg [NV-1:0] wq_taken;
   reg [NV-1:0] wq_push_open;
-  reg [3:0] wq_held_n;
-  reg [2:0] wq_wr_base;
-  reg [3:0] wq_cnt_base;
-  reg [3:0] wq_cnt_dec_base;
+  reg [4:0] wq_held_n;
+  reg [PTR_W-1:0] wq_wr_base;
+  reg [4:0] wq_cnt_base;
+  reg [4:0] wq_cnt_dec_base;
 
   // Take back the held rows at an abort
   always @* begin
-    wq_held_n = {2'd0, wq_held_q};
-    wq_wr_base = wq_abort ? wq_wr_q - wq_held_n[2:0] : wq_wr_q;
+    wq_held_n = {3'd0, wq_held_q};
+    wq_wr_base = wq_abort ? wq_wr_q - wq_held_n[PTR_W-1:0] : wq_wr_q;
     wq_cnt_base = wq_abort ? wq_cnt_q - wq_held_n : wq_cnt_q;
     wq_cnt_dec_base = wq_abort ? wq_cnt_dec_q - wq_held_n : wq_cnt_dec_q;
   end
 
   always @* begin
-    wq_space   = DEPTH_N - wq_cnt_base + {3'd0, wq_pop_sure};
-    wq_taken_n = 4'd0;
+    wq_space   = DEPTH_N - wq_cnt_base + {4'd0, wq_pop_sure};
+    wq_taken_n = 5'd0;
     for (v = 0; v < NV; v = v + 1) wq_push_open[v] = wq_push[v] & ~wq_push_last[v];
     for (v = 0; v < NV; v = v + 1) begin
       wq_order[v] = 4'd0;
@@ -84,8 +85,8 @@ module tbl_rxbuf_wq (
         if (i != v && (i < v || wq_push_last[v]))
           wq_order[v] = wq_order[v] + {3'd0, wq_push_open[i]};
       end
-      wq_taken[v] = wq_push[v] && (wq_order[v] < wq_space);
-      wq_taken_n  = wq_taken_n + {3'd0, wq_taken[v]};
+      wq_taken[v] = wq_push[v] && ({1'b0, wq_order[v]} < wq_space);
+      wq_taken_n  = wq_taken_n + {4'd0, wq_taken[v]};
     end
   end
 
@@ -93,7 +94,7 @@ module tbl_rxbuf_wq (
   reg [NV-1:0] wq_sel[0:DEPTH-1];
   reg [2:0] wq_in_vc[0:DEPTH-1];
   reg [RW-1:0] wq_in_row[0:DEPTH-1];
-  reg [2:0] wq_slot;
+  reg [PTR_W-1:0] wq_slot;
 
   // Select each entry's row by its one-hot select, without encoding the VC first
   always @* begin
@@ -101,8 +102,8 @@ module tbl_rxbuf_wq (
       wq_in_vc[e]  = 3'd0;
       wq_in_row[e] = {RW{1'b0}};
       for (v = 0; v < NV; v = v + 1) begin
-        wq_slot = wq_wr_base + wq_order[v][2:0];
-        wq_sel[e][v] = wq_taken[v] && (wq_slot == e[2:0]);
+        wq_slot = wq_wr_base + wq_order[v][PTR_W-1:0];
+        wq_sel[e][v] = wq_taken[v] && (wq_slot == e[PTR_W-1:0]);
         if (wq_sel[e][v]) wq_in_vc[e] = wq_in_vc[e] | v[2:0];
         wq_in_row[e] = wq_in_row[e] | (wq_push_row[RW*v+:RW] & {RW{wq_sel[e][v]}});
       end
@@ -112,27 +113,27 @@ module tbl_rxbuf_wq (
   // Advance pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_rd_q <= 3'd0;
-      wq_wr_q <= 3'd0;
-      wq_cnt_q <= 4'd0;
-      wq_cnt_dec_q <= 4'hf;
-      wq_rd_inc_q <= 3'd1;
+      wq_rd_q <= {PTR_W{1'b0}};
+      wq_wr_q <= {PTR_W{1'b0}};
+      wq_cnt_q <= 5'd0;
+      wq_cnt_dec_q <= 5'h1f;
+      wq_rd_inc_q <= {{(PTR_W - 1) {1'b0}}, 1'b1};
     end else if (lc_flush) begin
-      wq_rd_q <= 3'd0;
-      wq_wr_q <= 3'd0;
-      wq_cnt_q <= 4'd0;
-      wq_cnt_dec_q <= 4'hf;
-      wq_rd_inc_q <= 3'd1;
+      wq_rd_q <= {PTR_W{1'b0}};
+      wq_wr_q <= {PTR_W{1'b0}};
+      wq_cnt_q <= 5'd0;
+      wq_cnt_dec_q <= 5'h1f;
+      wq_rd_inc_q <= {{(PTR_W - 1) {1'b0}}, 1'b1};
     end else begin
       // The late pop only chooses between counts added from registers
       if (wq_pop) begin
         wq_rd_q <= wq_rd_inc_q;
-        wq_rd_inc_q <= wq_rd_inc_q + 3'd1;
+        wq_rd_inc_q <= wq_rd_inc_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
       end
-      wq_wr_q <= wq_wr_base + wq_taken_n[2:0];
+      wq_wr_q <= wq_wr_base + wq_taken_n[PTR_W-1:0];
       wq_cnt_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n : wq_cnt_base + wq_taken_n;
-      wq_cnt_dec_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n - 4'd1 :
-          wq_cnt_base + wq_taken_n - 4'd1;
+      wq_cnt_dec_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n - 5'd1 :
+          wq_cnt_base + wq_taken_n - 5'd1;
     end
   end
 
@@ -168,13 +169,13 @@ module tbl_rxbuf_wq (
 
   assign wq_push_taken = wq_taken;
   assign wq_drop = |(wq_push & ~wq_taken);
-  assign wq_head_valid = (wq_cnt_q != 4'd0);
+  assign wq_head_valid = (wq_cnt_q != 5'd0);
   assign wq_head_held = wq_held_at_q[wq_rd_q];
   assign wq_held_count = wq_held_q;
 
   // The oldest held row, read at an abort to restore the part of it that was
   // whole before the open message
-  wire [2:0] wq_held_first = wq_wr_q - wq_held_n[2:0];
+  wire [PTR_W-1:0] wq_held_first = wq_wr_q - wq_held_n[PTR_W-1:0];
   assign wq_held_row = wq_row_q[RW*wq_held_first+:RW];
   assign wq_head_vc = wq_vc_q[wq_rd_q];
   assign wq_head_row = wq_row_q[RW*wq_rd_q+:RW];

@@ -642,8 +642,9 @@ module tb_rx_frame;
   // in a beat that also completes the rows of the seven other VCs. With two
   // held rows the message is a 10-slot write whose header lands on tail
   // position 7; with three it is a 19-slot partial write.
-  task automatic test_held(input int rows);
-    $display("tb_rx_frame: %0d held rows completed beside seven other rows", rows);
+  task automatic test_held(input int rows, input bit last_row = 1'b0);
+    $display("tb_rx_frame: %0d held rows completed beside seven other rows%s", rows,
+             last_row ? ", the message's own last row among them" : "");
     for (int v = 0; v < NV; v++) good_message(v, 1'b0, 6, 1'b0);
     flush_tx(1'b0);
     drain(2000);
@@ -651,6 +652,9 @@ module tb_rx_frame;
       if (rows == 2) begin
         repeat (13) put_empty();
         good_message(0, 1'b0, 9, 1'b0);
+      end else if (last_row) begin
+        repeat (6) put_empty();
+        good_message(0, 1'b0, 16, 1'b0);
       end else begin
         repeat (4) put_empty();
         good_message(0, 1'b0, 16, 1'b1);
@@ -702,6 +706,7 @@ module tb_rx_frame;
       "overrun": test_overrun();
       "restart": test_restart(12);
       "held2": test_held(2);
+      "held2_last": test_held(2, 1'b1);
       "malformed_random": test_malformed_random(3000);
       "held3": test_held(3);
       default: begin
