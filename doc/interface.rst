@@ -326,8 +326,10 @@ slots, two otherwise. Strobe bit ``16d+b`` enables byte ``b`` of data slot
 A receiver counts a message as malformed when its header gives more than 16
 data slots, when a header slot appears inside a message, when a data or strobe
 slot appears outside one, or when the strobe slots do not match the header. It
-then resynchronizes at the next header slot. Empty slots inside a message are
-skipped.
+then resynchronizes at the next header slot. Nothing of a malformed message is
+delivered, and the slots up to the next header slot belong to it. Its slots
+are freed as those of a response on a request VC are, each one to the VC and
+pool of the last header before it. Empty slots inside a message are skipped.
 
 Source and destination dies, and a tag in every response, let a switch route
 each response back to its requester and let the requester match write
@@ -615,8 +617,9 @@ Address    Name                Access  Reset        Fields
 0x10C      CNT_TIMEOUT         RC      0            replay timeouts
 0x110      CNT_SYNC            RC      0            sync flits with a value ignored by the accept
                                                     rule
-0x114      CNT_PROTOCOL        RC      0            malformed messages, and received flit beats
-                                                    whose slots leave a pool over its size
+0x114      CNT_PROTOCOL        RC      0            cycles with a malformed or dropped message,
+                                                    or with a received beat whose slots leave a
+                                                    pool over its size
 =========  ==================  ======  ===========  =================================================
 
 Counters are 32 bits and saturate. Any write to a counter clears it, whatever
@@ -668,7 +671,8 @@ peer reset                      kept flits discarded, receive buffer emptied,   
                                 side initializes again                           end as given below the table; HBM
                                                                                  responses of earlier requests are dropped
 sync value rejected             sync value ignored                               ``CNT_SYNC``, IRQ bit 4
-pool overflow                   message kept if it fits the buffer, counted      ``CNT_PROTOCOL``, IRQ bit 5
+pool overflow                   message kept if it fits the buffer, counted;     ``CNT_PROTOCOL``, IRQ bit 5
+                                one that does not fit is dropped whole
 malformed header or slot kinds  receiver resynchronizes at the next header       ``CNT_PROTOCOL``, IRQ bit 5
 FIXED burst                     not sent                                         SLVERR on B or on every R beat
 HBM error response              carried back in the response message             the same code on B or R
@@ -678,6 +682,13 @@ An HBM read answers each 128-byte beat with its own code. A read request merged
 with others into one HBM burst takes the code of the beats its data lies in, and
 the larger code when its data lies in both. A merged write request takes the
 burst's B code, because HBM gives one code per write burst.
+
+A message fits the buffer while the receiver's free rows can take every slot
+it has received and not yet stored, plus 16 slots. A sender that keeps to its
+credits never fills it that far. The slots of a dropped message are freed as
+those of a malformed one. ``CNT_PROTOCOL`` counts the cycles in which a message is found
+malformed, a message is dropped or a pool overflows, so two such events in one
+cycle count once.
 
 At a link failure, a peer reset or a restart by ``LINK_CTRL``, every piece that
 its port has already sent (every piece holding a tag) ends. A piece whose
