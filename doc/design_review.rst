@@ -728,13 +728,12 @@ only. The receive framing change was built with the fixes given in the table.
        position 7) needs one row more than the queue holds, even when its
        held head is written in that beat.
      - high
-     - A held head is now written in the cycle its message completes, which
-       covers two rows. No fix was found for three rows that keeps the queue
-       at 8 rows and its paths as they are, so that case is a limit of the
-       design.
-     - ``rx_frame_held2`` passes. ``rx_frame_held3`` fails and is listed
-       as a known failure. The form in which the message's own last row
-       completes in that beat has no test of its own yet.
+     - A held head is written in the cycle its message completes, and the
+       queue has 16 entries. One message is open on the link at a time and
+       holds at most three rows, so the queue never holds more than 11 rows,
+       which the checker asserts.
+     - ``rx_frame_held2``, ``rx_frame_held3`` and ``rx_frame_held2_last``
+       (the message's own last row completes in that beat).
    * - F2
      - Two malformed messages of different (VC, pool) pairs in one beat. All
        their slots are credited to the first one's pair, so from the next sync

@@ -310,9 +310,11 @@ Bits       Field
 [127:104]  zero
 =========  ==========================================================================
 
-Bits [103:96] are zero in every message except a read request. A switch port
-forwards every header unchanged, so the weight reaches the responder as the
-requester set it.
+Bits [103:96] are zero in every message except a read request. The weight is
+the value of ``PORT_WEIGHT`` when the port forms the request's header, so a
+request that then waits in the port's queue to the link carries the value of
+that time. A switch port forwards every header unchanged, so the weight
+reaches the responder as the requester set it.
 
 Every slot of a message is fully defined. A byte of a write whose strobe is
 clear is sent as zero, and so are the bytes of a slot that a read response does

@@ -222,8 +222,7 @@ module tbl_tb_channel #(
         continue;
       end
       cstat[DIR].weights_checked++;
-      known = weight_matches(weight, port_weight[DIR], port);
-      known |= weight_matches(weight, port_weight_before[DIR], port);
+      known = weight_seen(weight, DIR, port);
       if (!known)
         weight_error($sformatf(
                      "read request of port %0d tag %0d carries weight %0d, PORT_WEIGHT %h (before %h)",

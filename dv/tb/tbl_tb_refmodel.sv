@@ -240,6 +240,10 @@ package tbl_tb_ref;
   bit [31:0] port_weight[NUM_INST] = '{default: PORT_WEIGHT_RESET};
   bit [31:0] port_weight_before[NUM_INST] = '{default: PORT_WEIGHT_RESET};
 
+  // Every PORT_WEIGHT value since reset, because a read request takes the weight
+  // when its port forms the header and may then wait in the port's queue
+  bit [31:0] port_weight_seen[NUM_INST][$];
+
   // Expected memory of each instance's HBM, one 64 B line per entry
   bit [511:0] exp_mem[bit [42:0]];
 
@@ -336,11 +340,13 @@ package tbl_tb_ref;
   function automatic void note_port_weight(int inst, bit [31:0] value);
     port_weight_before[inst] = port_weight[inst];
     port_weight[inst] = value;
+    port_weight_seen[inst].push_back(value);
   endfunction
 
   function automatic void reset_port_weight(int inst);
     port_weight_before[inst] = PORT_WEIGHT_RESET;
     port_weight[inst] = PORT_WEIGHT_RESET;
+    port_weight_seen[inst].delete();
   endfunction
 
   // Check a read request's weight field against one PORT_WEIGHT value, where 0 counts as 1
@@ -348,6 +354,14 @@ package tbl_tb_ref;
     bit [7:0] weight;
     weight = weights[8*port+:8];
     return field == weight || (weight == 8'd0 && field == 8'd1);
+  endfunction
+
+  // Check a read request's weight field against every value since reset
+  function automatic bit weight_seen(bit [7:0] field, int inst, int port);
+    if (weight_matches(field, PORT_WEIGHT_RESET, port)) return 1'b1;
+    foreach (port_weight_seen[inst][k])
+    if (weight_matches(field, port_weight_seen[inst][k], port)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Address map: master m owns 1 MB at (m+1) << 24, FIXED bursts go 8 MB above it

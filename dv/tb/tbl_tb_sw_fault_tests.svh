@@ -440,11 +440,15 @@
     if (dropped < min_dropped || dropped > pool_overflows)
       fail($sformatf(
            "%0d messages dropped, expected %0d to %0d", dropped, min_dropped, pool_overflows));
-    if (int'(protocol) < dropped || int'(protocol) > pool_overflows)
+    // Count cycles, not messages: one beat touches at most two 17-slot messages,
+    // and a message past the pool spans at most three beats and one drop
+    if (int'(protocol) < (dropped + 1) / 2 || int'(protocol) > 4 * pool_overflows)
       fail($sformatf(
-           "CNT_PROTOCOL %0d, expected from the %0d dropped to the %0d past the shared pool",
+           "CNT_PROTOCOL %0d, expected from %0d (the %0d dropped) to %0d (%0d past the shared pool)",
            protocol,
+           (dropped + 1) / 2,
            dropped,
+           4 * pool_overflows,
            pool_overflows
            ));
   endtask
