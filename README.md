@@ -49,7 +49,9 @@ CRC-32 and go-back-N replay. It runs on one clock at 450 MHz.
   The 20 source queues keep their rows in eight single-port RAM banks, and the
   slot aligner fetches up to three granted rows per cycle.
 - A 128 KB receive buffer of per-VC linked lists with 64 reserved slots per VC,
-  a 7,552-slot shared pool and per-VC caps.
+  a 7,552-slot shared pool and per-VC caps. A message reaches its consumer only
+  once it is whole and well formed. A malformed message, or one that finds no
+  room, is dropped whole and its slots are credited back to the sender.
 - Credit return as batched deltas with periodic absolute sync flits and a
   modular accept rule.
 - CRC-32 on every flit, a 512-flit replay buffer with go-back-N, NAK and
@@ -78,8 +80,8 @@ coverage, and `make coverage` reports the lines, branches and cover points of
 that run against the test plan's 90% floors. `make formal` runs the SymbiYosys
 proofs of `dv/formal/`, and `make mutants` runs the mutant table of
 `dv/mutants/` against the unit tests. `.ci/run` runs all six. `make synth`
-synthesizes and times the endpoint, and `make pnr` lays out each unit alone
-(both in `syn/README.rst`). `make model` runs the protocol models with rumur.
+synthesizes and times both builds, and `make pnr` lays out each unit alone
+with the parameter values its build gives it (both in `syn/README.rst`). `make model` runs the protocol models with rumur.
 The house tools and their versions are described in `tools/README.rst`.
 
 The endpoint testbench runs each test from an initial block of its own, which
