@@ -781,5 +781,7 @@ only. The receive framing change was built with the fixes given in the table.
      - The order mask now comes from registered outputs of the unpacker
        only, the VC whose message is open at the end of the beat, and the
        exact held flag only loads registers.
-     - not measured, ``make synth`` is still to be run on the changed
-       queue
+     - ``make synth``: with the 16-entry queue of F1 the queue is the
+       endpoint's worst unit before layout (-168.1 ps, 779 failing
+       endpoints, against -50.2 ps before the change), listed in the README's
+       known issues
