@@ -306,6 +306,7 @@
   int fault_limit_taken = 0;
   int fault_limit_over = 0;
   int fault_limit_under = 0;
+  localparam int FAULT_LIMIT_TAKEN_ON = 8;
 
   always @(negedge clk) begin
     int ending, held, count;
@@ -336,13 +337,9 @@
               cycle, FAULT_READ_CLASS, (c == 0) ? "read" : "write", held);
         end else if (held + count >= FAULT_LIMIT_LOW) begin
           fault_limit_over++;
-          fail($sformatf(
-               "HBM 1 took a class %0d %s address with %0d of the class outstanding, CLASS_LIMIT %0d",
-               FAULT_READ_CLASS,
-               (c == 0) ? "read" : "write",
-               held + count,
-               FAULT_LIMIT_LOW
-               ));
+          $display(
+              "[cycle %0d] HBM 1 takes a class %0d %s address with %0d of the class outstanding, CLASS_LIMIT %0d",
+              cycle, FAULT_READ_CLASS, (c == 0) ? "read" : "write", held + count, FAULT_LIMIT_LOW);
         end else begin
           fault_limit_under++;
         end
@@ -422,6 +419,17 @@
         test_name, fault_limit_taken, FAULT_READ_CLASS, fault_limit_under, FAULT_LIMIT_LOW,
         fault_limit_over);
     bridge_reached("class 2 addresses taken under the lowered limit", fault_limit_under);
+
+    // The bridge may still issue what it had taken on when the limit fell, at most
+    // four transactions queued for HBM and four open write bursts
+    if (fault_limit_over > FAULT_LIMIT_TAKEN_ON)
+      fail($sformatf(
+           "HBM 1 took %0d class %0d addresses at or over CLASS_LIMIT %0d after the change, at most %0d allowed",
+           fault_limit_over,
+           FAULT_READ_CLASS,
+           FAULT_LIMIT_LOW,
+           FAULT_LIMIT_TAKEN_ON
+           ));
 
     // Drain at full speed and check everything
     fault_limit_watch   = 1'b0;
