@@ -95,8 +95,10 @@ within CI's two hours but not by a wide margin.
 
 ## Measured results
 
-Every figure below is printed by a test of `make test` (named in brackets) or
-by `make synth`, on the tree as committed. The targets are those of the
+Every figure below is printed by a test of `make test` (named in brackets), by
+`make synth` or by `make pnr`, on the tree as committed (the layouts of units
+whose RTL has not changed since are kept, see `syn/README.rst`). The targets
+are those of the
 requirements. Where two figures are given they are the two directions of the
 link.
 
@@ -126,19 +128,26 @@ link.
 | standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.08% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 249 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 96.63 / 96.26% |
-| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.25 / 96.18% |
-| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.47 / 71.38% |
-| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.64 to 102.31% |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 96.45 / 96.49% |
+| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.45 / 96.07% |
+| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.54 / 71.36% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.64 to 102.64% |
 | VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 14.70, 14.95, 29.69, 40.65% |
-| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.25 to 0.38%, 249 cycles |
+| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.23%, 249 cycles |
+| VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 24.98 to 25.01% |
+| VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 41.12, 22.18, 24.00, 12.71% |
+| flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 67.18% |
+| malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
+| port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
+| port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 11.12, 22.19, 22.29, 44.40% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved, 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.8% of lines, 99.9% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout (`make synth`) | >= 0 ps | -120.4 ps |
-| setup slack, estimate after layout (`make synth`) | >= 0 ps | +109 ps |
-| registers, macros, area with macros (`make synth`) | | 335,518, 232, 595,828 um2 |
-| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 10 of the 12 units laid out (25 listed) |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -168.1 ps, -168.1 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +142 ps, +15 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | | 344,794, 232, 610,513 um2 |
+| the same, switch port (`make synth`) | | 153,948, 64, 273,804 um2 |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 12 of the 16 units laid out (32 listed) |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -163,7 +172,7 @@ them without failing.
   `lossy_timeout` left seven reads of a port open after the link failed. That
   cause is not found.
 - Lossy throughput is 73.80 / 68.32% at L = 200 and 60.26 / 58.32% at L = 400
-  against 85% (`uc2_lossy_l200`, `_l400`), and 71.47 / 71.38% in the switch
+  against 85% (`uc2_lossy_l200`, `_l400`), and 71.54 / 71.36% in the switch
   build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate bounds it
   at 82.64% and 70.42%, which the tests print beside it.
 - With one class stalled at HBM, three of nine shares are below 95% (lowest
@@ -174,10 +183,26 @@ them without failing.
   points against the one point the definition asks for, and those of
   `class_stall_isolation` by 2.39 to 3.08 points, so that test fails its own
   window check although all 19 of its shares are met.
-- With saturated 256 B writes the weight-1 port 0 gets 13.18% against 12.5%
-  (`uc4_weights_writes`, `_l200`). The packer unit test with read-heavy
-  random traffic gives the weight-4 port 37 to 46% against 50%, from an
-  unknown cause (design review P3).
+- Shares do not follow the weights in many cases, in both builds. The arbiter
+  refills the deficits whenever its first pick comes from below the positive
+  tiers, also while a source with a positive deficit waits for its next
+  message to be whole, and the second grant of a cycle comes only from the
+  first grant's tier. Measured: equal weights with 17-slot messages 26.47,
+  23.53, 23.53, 26.47% (`sw_weight_equal_17`), weights 64 at L = 200 33.48,
+  17.04, 15.99, 33.49% (`sw_weight_64_l200`), weights 100:200:50:25 41.12,
+  22.18, 24.00, 12.71% (`sw_weight_100_200_50_25`), weights 3:2 50.04 and
+  49.96% (`sw_weight_3_2`), and VC 0 at 128 beside VC 1 at 1 with 5-slot
+  messages leaves the link 67.18% used (`sw_weight_128_1_fill`). With four ports of
+  256 B writes the endpoint gives 26.47, 23.53, 23.53, 26.47% at equal
+  weights (`weight_equal_ports`), 11.12, 22.19, 22.29, 44.40% at port weights
+  4:8:16:32 (`weight_ratio_ports`) and 21.35, 27.08, 20.21, 31.36% at the same
+  VC weights (`weight_ratio_vcs`). A new refill rule with a second grant from any
+  tier was drafted, reviewed (W1, W2) and built, but taken back out, because it
+  broke three weighted phases of the packer's unit test. With saturated 256 B
+  writes and weights 1:1:2:4 the weight-1 port 0 gets 13.18% against 12.5%
+  (`uc4_weights_writes`, `_l200`), and the packer unit test with read-heavy
+  random traffic gives the weight-4 port 37 to 46% against 50% (design review
+  P3).
 - One class of 128 B or 256 B reads fills 80% and 76% of the return link
   from four ports (`read_stream_128_four_ports`, `_256_four_ports`), and 62%
   and 66% at the inbound bridge alone (`axi_in`), because a response source
@@ -199,23 +224,48 @@ them without failing.
 - Switch build: the weighted shares over 100,000 cycles are 14.70, 14.95,
   29.69 and 40.65% against 1:1:2:4 (`sw_uc4_weights`), because the weight-4
   VC's source queue stage is full in about 30% of cycles.
-- Timing at 450 MHz is missed before layout by 120.4 ps, after a second round
-  of fixes. The failing units are the outbound ready queues
-  (`u_rtrk.u_order` -120.4 ps, `u_wtrk.u_order` -48.4 ps), the source queues
-  (-67.5 ps), the receive buffer's row-write queue (-50.2 ps), the arbiter
-  (-17.7 ps) and the inbound fetch stage (-0.9 ps). The layout estimate meets
-  the clock with 109 ps to spare. `syn/README.rst` lists every unit.
+- Timing at 450 MHz is missed before layout by 168.1 ps in both builds. In
+  the endpoint the failing units are the receive buffer's row-write queue
+  (-168.1 ps, deepened from 8 to 16 entries so that an open message's held
+  rows fit beside the rows of a beat), the outbound write ready queue
+  (-162.6 ps), the inbound fetch stage (-98.4 ps), the source queues
+  (-88.9 ps) and the arbiter (-40.7 ps). In the switch port they are the
+  unpacker (-168.1 ps), the receive buffer (-167.6 ps), the arbiter
+  (-146.8 ps), the source queues (-98.7 ps), the row-write queue (-91.1 ps)
+  and the row store (-13.4 ps). The layout estimates meet the clock with 142
+  and 15 ps to spare. `syn/README.rst` lists every unit.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` does not pass yet. Of the 12 units laid out, 10 pass (every net
+- `make pnr` does not pass yet. Of the 16 units laid out, 12 pass (every net
   routed, no DRC violation, no negative slack at either corner, and the routed
-  netlist proved equal to its RTL). `tbl_replay` misses hold at the fast
-  corner by 9.2 ps and `tbl_axi_in_req` misses setup at the slow corner by
-  55.0 ps. The receive buffer, the row store and the other bridge units have
-  not been laid out (`syn/README.rst`).
+  netlist proved equal to its RTL), among them the arbiter with the
+  endpoint's and the switch port's source maps. `tbl_replay` misses hold at
+  the fast corner by 9.2 ps and `tbl_axi_in_req` misses setup at the slow
+  corner by 55.0 ps. The credit return misses setup by 1,266.6 ps (endpoint)
+  and 1,611.0 ps (switch port) when laid out alone, because the constant VC
+  and pool of its free ports become free inputs there, while the syntheses
+  of the whole builds meet the clock in it. The receive buffer of either
+  build, the endpoint's aligner and row store, the switch port's row store
+  and the bridge units other than the parser have not been laid out
+  (`syn/README.rst`).
+- A peer that ignores credit gets every kept message delivered intact and
+  the rest dropped whole, but `sw_rx_overrun` fails its own lower bound (13
+  of 499 messages dropped, at least 18 expected), because the bound counts
+  only the 8,192 slots of the buffer's rows, while each stream's output stage
+  also holds slots that have left the buffer. The specification does not give
+  that stage's depth.
+- `lossy_timeout` stops on its corner check on seed 1: no transaction taken
+  before the cut ends OKAY after the flush (0 OKAY, 766 SLVERR), although
+  every data, order, status and bound check passes. The corner was reached
+  before messages were shown to their consumers only once whole. The cause is
+  not analysed.
+- `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
+  cycle count once. A stray slot ahead of the first header of a session is
+  credited to the pair of the previous session's last message, because the
+  unpacker keeps its carried VC and pool across a flush. No test covers it.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
