@@ -104,10 +104,10 @@ link.
 
 | Figure | Target | Measured |
 |---|---|---|
-| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 91.89 / 92.16%, 93.17 / 91.19% |
-| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 90.67 / 90.03%, 90.56 / 89.41% |
-| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 88.23 / 87.26%, 89.58 / 86.87% |
-| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 91.05 / 90.88% (89.97 / 90.06% with fixed classes) |
+| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 91.71 / 91.07%, 91.17 / 92.20% |
+| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 91.48 / 90.69%, 90.54 / 90.75% |
+| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 87.80 / 87.37%, 87.04 / 88.08% |
+| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 90.32 / 91.24% (90.96 / 89.26% with fixed classes) |
 | flit capacity used, saturated 256 B writes of four ports (`uc4_weights_writes`) | | 93.34% |
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 99.44 / 99.39% |
 | flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 100.0 / 100.0% |
@@ -115,19 +115,19 @@ link.
 | return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 79.96, 75.56% |
 | the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.72, 44.27, 41.96% |
 | link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 84.02% |
-| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 73.80 / 68.32% (go-back-N ceiling 82.64%) |
-| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 60.26 / 58.32% (ceiling 70.42%) |
-| shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 98.02 to 102.53%, 98.84 to 101.70% |
-| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 94.23 to 99.82%, 94.06 to 99.87% |
-| shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 99.54 to 106.87% |
+| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 74.65 / 71.79% (go-back-N ceiling 82.64%) |
+| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 58.90 / 57.32% (ceiling 70.42%) |
+| shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 98.69 to 101.28%, 98.25 to 100.87% |
+| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 93.35 to 99.80%, 94.07 to 102.98% |
+| shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 98.63 to 106.60% |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 13.18, 12.40, 24.81, 49.61% |
-| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 49.99 to 50.00% |
-| the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 24.99, 50.00% |
+| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50 to 12.51, 12.50, 24.99, 50.00 to 50.01% |
+| the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
 | other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 546 to 648 reads or writes per port in 10,000 cycles |
-| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.08% |
-| freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 249 cycles |
-| the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
+| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.18% |
+| freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
+| the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 448 cycles |
 | flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 96.45 / 96.49% |
 | the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.45 / 96.07% |
 | payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.54 / 71.36% |
@@ -163,26 +163,23 @@ The tests that miss a target they measure, and the new tests that fail, are
 listed in `dv/tests/known_failures.txt` with their reasons, so that CI runs
 them without failing.
 
-- Use case 1 misses 90% at L = 400 on both seeds and in one direction at
-  L = 300 (`uc1_random_l300_s2`, `uc1_random_l400`, `_s2`). The arbiter grants
+- Use case 1 misses 90% at L = 400 on both seeds (`uc1_random_l400`, `_s2`),
+  and in one direction with fixed classes at L = 300 (`uc1_class_change`). The arbiter grants
   one message in about half of the cycles in which messages wait, and the
   fetch and emit stages are short for the rest. A nine-tier candidate order, a
   second grant from a later tier and a spare flit register were built and
   reviewed, but taken back out, because with the nine-tier order
   `lossy_timeout` left seven reads of a port open after the link failed. That
   cause is not found.
-- Lossy throughput is 73.80 / 68.32% at L = 200 and 60.26 / 58.32% at L = 400
+- Lossy throughput is 74.65 / 71.79% at L = 200 and 58.90 / 57.32% at L = 400
   against 85% (`uc2_lossy_l200`, `_l400`), and 71.54 / 71.36% in the switch
   build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate bounds it
   at 82.64% and 70.42%, which the tests print beside it.
-- With one class stalled at HBM, three of nine shares are below 95% (lowest
-  94.23%, `uc3_hbm_stall_l200`, `_l400`), all in class 3. The fair share is
-  now taken from the same request streams with and without the stall, and two
-  unstalled runs agree within 0.84 and 1.27 points. With one port's RREADY low
-  every share is met, but its two unstalled runs differ by 2.49 and 1.01
-  points against the one point the definition asks for, and those of
-  `class_stall_isolation` by 2.39 to 3.08 points, so that test fails its own
-  window check although all 19 of its shares are met.
+- With one class stalled at HBM, three of nine shares are below 95% at each
+  latency (lowest 93.35%, `uc3_hbm_stall_l200`, `_l400`). The fair share is
+  taken from the same request streams with and without the stall.
+  `class_stall_isolation` meets all of its shares but fails its own check that
+  its two unstalled runs agree within one point.
 - Shares do not follow the weights in many cases, in both builds. The arbiter
   refills the deficits whenever its first pick comes from below the positive
   tiers, also while a source with a positive deficit waits for its next
