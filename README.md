@@ -112,8 +112,8 @@ link.
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 99.44 / 99.39% |
 | flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 100.0 / 100.0% |
 | read responses of streamed 64 B reads, return link capacity (`review_hbm_merge`) | >= 90% | 92.96% |
-| return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 79.96, 75.56% |
-| the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.72, 44.27, 41.96% |
+| return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 80.01, 75.56% |
+| the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.70, 45.96, 42.11% |
 | link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 84.02% |
 | payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 74.65 / 71.79% (go-back-N ceiling 82.64%) |
 | the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 58.90 / 57.32% (ceiling 70.42%) |
@@ -124,7 +124,7 @@ link.
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 13.18, 12.40, 24.81, 49.61% |
 | port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50 to 12.51, 12.50, 24.99, 50.00 to 50.01% |
 | the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
-| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 546 to 648 reads or writes per port in 10,000 cycles |
+| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 548 to 650 reads or writes per port in 10,000 cycles |
 | standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.18% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 448 cycles |
