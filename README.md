@@ -84,14 +84,14 @@ synthesizes and times both builds, and `make pnr` lays out each unit alone
 with the parameter values its build gives it (both in `syn/README.rst`). `make model` runs the protocol models with rumur.
 The house tools and their versions are described in `tools/README.rst`.
 
-The endpoint testbench runs each test from an initial block of its own, which
-cut the generation of its Verilator model from 402 s to about 85 s of CPU; its
-compile still takes about 1,500 s of CPU. On 8 idle cores with an empty
-compiler cache, `.ci/run` on a clean clone took 1,929 s: `make test` (109
-tests, 9 of them listed known failures) 1,612 s wall and 8,517 s of CPU,
-`make formal` 45 s and `make mutants` 242 s. The 2-core time has not been
-measured on this tree. From the CPU time it should be about 80 to 90 minutes,
-within CI's two hours but not by a wide margin.
+The endpoint testbench runs each test from an initial block of its own. On 8
+idle cores with an empty compiler cache, `make test` on a clean clone ran 163
+test runs in 2,819 s wall and 17,937 s of CPU (8,873 s building, 9,065 s
+running), `make lint` took 35 s, `make elab` 5 s and `make coverage` 6 s. At
+that CPU time `.ci/run` cannot finish within two hours on 2 cores: the
+largest items are the endpoint testbench's compile (4,182 s of CPU), the
+switch testbench's compile (1,608 s) and `class_stall_isolation` in the house
+simulator (1,296 s). The 2-core time has not been measured.
 
 ## Measured results
 
@@ -263,6 +263,14 @@ them without failing.
   cycle count once. A stray slot ahead of the first header of a session is
   credited to the pair of the previous session's last message, because the
   unpacker keeps its carried VC and pool across a flush. No test covers it.
+- `restart_under_responses` does not reach its case on seed 1 (no flush
+  falls in the cycle after a request consumer waited), so it stops on its
+  cover check. `class_limit_lowered` failed when it allowed no address at or
+  over a lowered `CLASS_LIMIT` after five cycles. Its bound now allows the
+  eight transactions that the specification lets the bridge issue from what
+  it had taken on, and it has not been run since.
+- `.ci/run` needs about 18,000 s of CPU, so it cannot pass within CI's two
+  hours on a 2-core machine until the test list or its builds are cut.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
