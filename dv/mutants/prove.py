@@ -105,10 +105,10 @@ def main():
             "chparam %s gold gate" % params if params else "",
             "hierarchy -check",
             "proc",
-            "opt_clean",
+            "opt -fast",
             "miter -equiv -flatten -make_outputs gold gate miter",
             "hierarchy -top miter",
-            "opt -fast",
+            "opt_clean",
             "write_verilog -noattr miter.v",
         ]) + "\n"
         with open(os.path.join(work, "miter.ys"), "w") as handle:

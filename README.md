@@ -141,7 +141,7 @@ link.
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 11.12, 22.19, 22.29, 44.40% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
-| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved, 2 waived (M07, M25) |
+| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 2 waived (M07, M25); the equivalence proof of M26 did not finish within 400 s on this tree |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.8% of lines, 99.9% of branches, every cover point hit |
 | worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -168.1 ps, -168.1 ps |
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +142 ps, +15 ps |
@@ -274,8 +274,11 @@ them without failing.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
-  waived with their reasons, not proved, and M26 is proved equal by a
-  SymbiYosys miter.
+  waived with their reasons, not proved. M26 needs its SymbiYosys miter to
+  prove it equal, but the arbiter's weights now pass through registers that
+  the miter merged between its two copies, so the copies are optimized apart
+  before the miter is built, and the proof did not finish within 400 s in
+  the one run made, so `make mutants` may fail on it.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
