@@ -265,10 +265,7 @@ them without failing.
   unpacker keeps its carried VC and pool across a flush. No test covers it.
 - `restart_under_responses` does not reach its case on seed 1 (no flush
   falls in the cycle after a request consumer waited), so it stops on its
-  cover check. `class_limit_lowered` failed when it allowed no address at or
-  over a lowered `CLASS_LIMIT` after five cycles. Its bound now allows the
-  eight transactions that the specification lets the bridge issue from what
-  it had taken on, and it has not been run since.
+  cover check.
 - `.ci/run` needs about 18,000 s of CPU, so it cannot pass within CI's two
   hours on a 2-core machine until the test list or its builds are cut.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
