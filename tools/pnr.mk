@@ -31,7 +31,8 @@ pnr:
 
 # One unit: synthesis, the stock flow, timing per corner and equivalence
 # The unit's row gives its build, module, utilization and parameter values,
-# which go to synthesis and to the equivalence reference alike.
+# which go to synthesis and to the equivalence reference alike. A module of
+# syn/pnr (a unit tied as its build ties it) is read after the build's files.
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
 	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
@@ -41,11 +42,13 @@ pnr-unit:
 	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
 	echo "$$build $$module $$utilization $$parameters" > $$out/unit.txt; \
+	files=$$out/files.f; cp rtl/$$build.f $$files; \
+	test ! -f syn/pnr/$$module.v || echo syn/pnr/$$module.v >> $$files; \
 	step() { now=$$(date +%s); \
 	  test -z "$$step_name" || echo "$$step_name $$((now - step_start))" >> $$out/times.txt; \
 	  step_name="$$1"; step_start=$$now; test -z "$$1" || echo "pnr: $$unit: $$1"; }; \
 	step_name=; step synthesis; \
-	$(SYNTH) tools/synth.tcl $$module rtl/$$build.f syn/$$build.sdc $$out/syn \
+	$(SYNTH) tools/synth.tcl $$module $$files syn/$$build.sdc $$out/syn \
 	  $(PNR_CORES) $$parameters > $$out/synth.log 2>&1; \
 	flow="$(PNR_FLOW_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$out/flow \
@@ -59,7 +62,7 @@ pnr-unit:
 	step "equivalence of the routed netlist"; \
 	$(SYNTH) ref --top $$module $$(for p in $$parameters; do echo "-G $$p"; done) \
 	  -o $$out/eq/in/ref.v $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
-	  -f rtl/$$build.f > $$out/eq/ref.log 2>&1; \
+	  -f $$files > $$out/eq/ref.log 2>&1; \
 	cp $$out/flow/results/asap7/$$module/base/6_final.v $$out/eq/in/net.v; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
