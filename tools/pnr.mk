@@ -33,22 +33,25 @@ pnr:
 # The unit's row gives its build, module, utilization and parameter values,
 # which go to synthesis and to the equivalence reference alike. A module of
 # syn/pnr (a unit tied as its build ties it) is read after the build's files.
+# A word effort=LEVEL in the row sets the synthesis effort, medium if none.
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
 	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
 	test -n "$$row" || { echo "pnr: $$unit is not in syn/pnr/units.txt"; exit 1; }; \
-	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; parameters="$$*"; \
+	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; \
+	effort=medium; parameters=; for word in "$$@"; do case $$word in \
+	  effort=*) effort=$${word#effort=};; *) parameters="$$parameters $$word";; esac; done; \
 	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
 	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
-	echo "$$build $$module $$utilization $$parameters" > $$out/unit.txt; \
+	echo "$$build $$module $$utilization effort=$$effort$$parameters" > $$out/unit.txt; \
 	files=$$out/files.f; cp rtl/$$build.f $$files; \
 	test ! -f syn/pnr/$$module.v || echo syn/pnr/$$module.v >> $$files; \
 	step() { now=$$(date +%s); \
 	  test -z "$$step_name" || echo "$$step_name $$((now - step_start))" >> $$out/times.txt; \
 	  step_name="$$1"; step_start=$$now; test -z "$$1" || echo "pnr: $$unit: $$1"; }; \
 	step_name=; step synthesis; \
-	$(SYNTH) tools/synth.tcl $$module $$files syn/$$build.sdc $$out/syn \
+	SYNTH_EFFORT=$$effort $(SYNTH) tools/synth.tcl $$module $$files syn/$$build.sdc $$out/syn \
 	  $(PNR_CORES) $$parameters > $$out/synth.log 2>&1; \
 	flow="$(PNR_FLOW_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$out/flow \

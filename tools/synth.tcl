@@ -86,8 +86,13 @@ set_thread_count $threads
 step "reading constraints $sdc_file"
 read_sdc $sdc_file
 
-step "synthesizing $top"
-synthesize
+# Take the effort from SYNTH_EFFORT, medium if it is not set
+set effort medium
+if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
+  set effort $env(SYNTH_EFFORT)
+}
+step "synthesizing $top at $effort effort"
+synthesize -effort $effort
 
 # Write the netlist and the reports
 step "writing $out_dir/$top.v"
