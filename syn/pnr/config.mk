@@ -21,8 +21,10 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Pins one track apart, since the units have wide row ports
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Repair hold with a margin at the fast corner
+# Repair hold with a margin at the fast corner, then again after the clock
+# tree without the flow's cap on hold buffers
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 
 # RAM macros
 PNR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
