@@ -11,6 +11,12 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner]]
 }
 
+# Print the worst setup and hold path of each corner
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -fields {fanout cap slew} -digits 1
+  report_checks -path_delay min -corner $corner -fields {fanout cap slew} -digits 1
+}
+
 # Count the signal nets with two or more pins and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
