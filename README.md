@@ -147,7 +147,7 @@ link.
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +142 ps, +15 ps |
 | registers, macros, area with macros, endpoint (`make synth`) | | 344,794, 232, 610,513 um2 |
 | the same, switch port (`make synth`) | | 153,948, 64, 273,804 um2 |
-| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 12 of the 16 units laid out (32 listed) |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 19 of the 20 units laid out (32 listed) |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -236,18 +236,18 @@ them without failing.
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` does not pass yet. Of the 16 units laid out, 12 pass (every net
+- `make pnr` does not pass yet. Of the 20 units laid out, 19 pass (every net
   routed, no DRC violation, no negative slack at either corner, and the routed
-  netlist proved equal to its RTL), among them the arbiter with the
-  endpoint's and the switch port's source maps. `tbl_replay` misses hold at
-  the fast corner by 9.2 ps and `tbl_axi_in_req` misses setup at the slow
-  corner by 55.0 ps. The credit return misses setup by 1,266.6 ps (endpoint)
-  and 1,611.0 ps (switch port) when laid out alone, because the constant VC
-  and pool of its free ports become free inputs there, while the syntheses
-  of the whole builds meet the clock in it. The receive buffer of either
-  build, the endpoint's aligner and row store, the switch port's row store
-  and the bridge units other than the parser have not been laid out
-  (`syn/README.rst`).
+  netlist proved equal to its RTL). `tbl_axi_in_req` misses setup
+  at the slow corner by 14.7 ps, on a path that runs from an input of the
+  unit to an output and so has only 40% of the period under the port
+  budgets. The credit return passes in both builds, laid out inside a top
+  that ties its drop ports' VC and pool as the link does, and the replay
+  buffer passes hold with a second hold repair after the clock tree.
+  The receive buffer of either build, the endpoint's aligner and row store,
+  the switch port's row store, the inbound fetch, read queue, transaction
+  and response units and the outbound response and tracker units have not
+  been laid out (`syn/README.rst`).
 - A peer that ignores credit gets every kept message delivered intact and
   the rest dropped whole, but `sw_rx_overrun` fails its own lower bound (13
   of 499 messages dropped, at least 18 expected), because the bound counts
