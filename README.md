@@ -147,7 +147,7 @@ link.
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +142 ps, +15 ps |
 | registers, macros, area with macros, endpoint (`make synth`) | | 344,794, 232, 610,513 um2 |
 | the same, switch port (`make synth`) | | 153,948, 64, 273,804 um2 |
-| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 19 of the 20 units laid out (32 listed) |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 20 of the 21 units laid out (32 listed) |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -236,7 +236,7 @@ them without failing.
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` does not pass yet. Of the 20 units laid out, 19 pass (every net
+- `make pnr` does not pass yet. Of the 21 units laid out, 20 pass (every net
   routed, no DRC violation, no negative slack at either corner, and the routed
   netlist proved equal to its RTL). `tbl_axi_in_req` misses setup
   at the slow corner by 14.7 ps, on a path that runs from an input of the
@@ -245,8 +245,8 @@ them without failing.
   that ties its drop ports' VC and pool as the link does, and the replay
   buffer passes hold with a second hold repair after the clock tree.
   The receive buffer of either build, the endpoint's aligner and row store,
-  the switch port's row store, the inbound fetch, read queue, transaction
-  and response units and the outbound response and tracker units have not
+  the switch port's row store, the inbound fetch, read queue and response
+  units and the outbound response and tracker units have not
   been laid out (`syn/README.rst`).
 - A peer that ignores credit gets every kept message delivered intact and
   the rest dropped whole, but `sw_rx_overrun` fails its own lower bound (13
