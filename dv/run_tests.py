@@ -25,9 +25,19 @@ SPLIT_STATEMENTS = 20000
 
 # Compiler optimization of the test programs
 # A file that holds only the coroutines of initial blocks and their tasks runs
-# little and is compiled at this level, the design and the models at the
-# default of the Verilator makefile.
+# little and is compiled at this level.
 TEST_PROGRAM_OPT = "-O0"
+
+# Compiler optimization of the design and models, by file list
+# gcc spent about half of an -Os compile of the endpoint model in alias queries
+# on its functions of 20,000 statements. Capping the queries halved the compile
+# and left the code the same size. The endpoint keeps -Os, because its long
+# tests outweigh its compile and -O1 doubled the size of its code. The other
+# models are compiled at -O1, since at -O0 they ran 4 to 15 times slower.
+ALIAS_LIMITS = ("--param=sccvn-max-alias-queries-per-access=50 "
+                "--param=dse-max-alias-queries-per-store=16")
+MODEL_OPT = {"tb_endpoint": "-Os " + ALIAS_LIMITS}
+DEFAULT_MODEL_OPT = "-O1 " + ALIAS_LIMITS
 
 
 def read_table(path):
@@ -138,6 +148,11 @@ def verilate(args, test):
     return code, seconds, cpu, log
 
 
+def model_opt(args, test):
+    stem = build_key(test)[0]
+    return getattr(args, "opt", {}).get(stem, MODEL_OPT.get(stem, DEFAULT_MODEL_OPT))
+
+
 def compile_model(args, test):
     """Compile a generated model, with the test programs at a lower optimization."""
     out = build_dir(args, test)
@@ -148,6 +163,7 @@ def compile_model(args, test):
     prefix = "V" + test["top"]
     with open(os.path.join(out, "build.mk"), "w") as handle:
         handle.write("# Written by dv/run_tests.py\ninclude %s.mk\n" % prefix)
+        handle.write("OPT_FAST = %s\n" % model_opt(args, test))
         for name in test_program_files(out):
             handle.write("%s.o: private OPT_FAST = %s\n" % (name[:-4], TEST_PROGRAM_OPT))
             handle.write("%s.o: private VK_PCH_I_FAST =\n" % name[:-4])
@@ -262,6 +278,9 @@ def main():
                         help="processes at once (default: the CPUs this run may use)")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of one model build (default: jobs, at most 4)")
+    parser.add_argument("--opt", action="append", default=[], metavar="LIST=LEVEL",
+                        help="compiler optimization of the models of one file list "
+                             "(for example tb_switch=-O1)")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--house-build", default=os.environ.get("HOUSE_SIM_LINT", ""))
     parser.add_argument("--house-run", default=os.environ.get("HOUSE_SIM_RUN", ""))
@@ -269,6 +288,7 @@ def main():
     if not args.house_run:
         parser.error("HOUSE_SIM_RUN is not set; run the tests through make")
     args.build_jobs = args.build_jobs or min(4, args.jobs)
+    args.opt = dict(item.split("=", 1) for item in args.opt)
     start = time.time()
     load_start = os.getloadavg()[0]
 
