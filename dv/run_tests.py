@@ -29,14 +29,14 @@ SPLIT_STATEMENTS = 20000
 TEST_PROGRAM_OPT = "-O0"
 
 # Compiler optimization of the design and models, by file list
-# gcc spent about half of an -Os compile of the endpoint model in alias queries
-# on its functions of 20,000 statements. Capping the queries halved the compile
-# and left the code the same size. The endpoint keeps -Os, because its long
-# tests outweigh its compile and -O1 doubled the size of its code. The other
-# models are compiled at -O1, since at -O0 they ran 4 to 15 times slower.
+# Most of a model is functions of up to 20,000 statements, and on one file of
+# the endpoint model gcc spent half of its -Os compile in alias queries.
+# Capping the queries halved that compile and kept the code the same size. At
+# -O1 with the cap the endpoint model took about a third of the CPU time of -Os
+# to compile and ran as fast. At -O0 the other models ran 4 to 15 times slower.
 ALIAS_LIMITS = ("--param=sccvn-max-alias-queries-per-access=50 "
                 "--param=dse-max-alias-queries-per-store=16")
-MODEL_OPT = {"tb_endpoint": "-Os " + ALIAS_LIMITS}
+MODEL_OPT = {}
 DEFAULT_MODEL_OPT = "-O1 " + ALIAS_LIMITS
 
 
