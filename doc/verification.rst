@@ -9,11 +9,11 @@ it stops making progress. Expected values come from models written from
 ``doc/interface.rst``, never from the design. The protocol itself is checked
 before its RTL by two Murphi models.
 
-``make test`` builds and runs every test in ``dv/tests/tests.txt`` in both
-simulators (see ``tools/README.rst``) and prints one line per test and a closing
-count. A test that is listed in ``dv/tests/known_failures.txt`` still runs. Its
-failure is reported as known and does not fail the run, and the README lists it
-with its reason.
+``make test`` builds and runs every test in ``dv/tests/tests.txt`` in the
+simulator that its row names (see ``tools/README.rst``) and prints one line per
+test and a closing count. A test that is listed in
+``dv/tests/known_failures.txt`` still runs. Its failure is reported as known
+and does not fail the run, and the README lists it with its reason.
 
 Top-level testbench
 -------------------
@@ -72,8 +72,13 @@ branch coverage, and runs every test of that testbench on the same model. The
 generated model is split into files of about 20,000 statements, which are
 compiled in parallel with ``--build-jobs`` jobs. Files that hold only the
 processes of the test programs are compiled at ``-O0``. Optimized, they would
-take most of the compile, and they take little of the run time. The design and
-the models are compiled at the default of the Verilator makefile (``-Os``).
+take most of the compile, and they take little of the run time.
+
+The design and the models are compiled at ``-O1``, with gcc's alias queries
+capped (``--param=sccvn-max-alias-queries-per-access=50`` and
+``--param=dse-max-alias-queries-per-store=16``). ``--opt LIST=LEVEL`` sets
+another level for the testbench of one file list, for example
+``--opt tb_switch=-Os``. The reasons are given in `Test runs in CI`_.
 
 Measured figures
 ----------------
@@ -529,7 +534,8 @@ that fails prints no checker counts in that simulator.
 The unit tests reach every point that the checkers count. The table gives the
 tests that reached each point in single runs in the house simulator. The unit
 tests and ``uc1_random_l200``, ``uc2_lossy_l200``, ``lossy_timeout`` and
-``pool_empty_at_cap`` ran through ``dv/run_tests.py --sim house``, and
+``pool_empty_at_cap`` ran through ``dv/run_tests.py --sim house``, at a time
+when the test list still held house-simulator rows of the first three, and
 ``review_hbm_merge``, ``class_stall_staging`` and ``uc1_stream64`` ran in the
 house simulator with the plusargs of their lines in ``dv/tests/tests.txt``.
 
@@ -1260,3 +1266,137 @@ arrive in order. In ``sw_cap_lowered`` no slot of VC 2 may be sent while the
 peer holds VC 2's messages, and after the release every shared grant on VC 2
 must keep the sender's shared slots in use within the cap of 100. Every test
 fails on any bound assertion.
+
+Test runs in CI
+---------------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make formal`` and ``make mutants`` in that order and prints the wall time and
+the CPU time of each step. CI gives the whole run two hours on a 2-core
+machine, so the six steps must stay within about 9,000 CPU seconds, which
+leaves room for scheduling losses.
+
+``make test`` runs one process per CPU. The runner starts first the task that
+heads the longest chain of estimated times, so the endpoint testbench's model
+generation starts at once and its longest tests start as soon as its build is
+done, while the other CPU runs the house simulator's tests and the smaller
+builds. The estimates are the times of the last run, kept in ``times.json`` in
+the build folder. On a clean clone they are 300 s for each build step and a
+third of the wall limit for each test.
+
+CPU time by step
+~~~~~~~~~~~~~~~~
+
+The table gives the CPU seconds (user and system) of each step, each measured
+once on the shared 8-core machine. The ``make test`` figure before the change
+is from a clean clone at a load of 2 to 4. Every other figure was measured at a
+load of 20 to 48, which can inflate CPU time by up to 40%.
+
+=============  =================  ===========  ===========
+Step           Measured by        Before       After
+=============  =================  ===========  ===========
+lint           ``make lint``      31           31
+elab           ``make elab``      5            5
+test           ``make test``      17,937       10,147
+coverage       ``make coverage``  6            6
+formal         ``make formal``    168          168
+mutants        ``make mutants``   1,278        1,278
+total                             19,425       11,635
+=============  =================  ===========  ===========
+
+The steps other than ``make test`` were not changed. ``make lint``,
+``make elab``, ``make formal`` and ``make mutants`` were each run once, and
+their figures stand for both columns. ``make coverage`` was not timed for CPU,
+and its 6 s of wall time stands in for it.
+
+The figure of ``make test`` after the change is put together from three
+sources, because the one full run made on the committed list could not finish
+in the time there was. Every build and every run outside the endpoint
+testbench's Verilator tests is from that run. The endpoint model's compile is
+from a separate build of the same generated sources at ``-O1`` with the cap.
+The endpoint testbench's Verilator tests are the figures of the run before the
+change, made on its ``-Os`` model, which ran no faster than the ``-O1`` model
+side by side (see below). Those tests take 5,373 CPU seconds, more than half
+of ``make test``.
+
+At the sum of about 11,600 CPU seconds, a 2-core machine needs about
+5,800 s of wall time without scheduling losses, which fits in the two hours.
+The 9,000 CPU seconds that the run should stay within are not met, and the
+run was not timed on 2 cores. The long Verilator tests of the endpoint
+testbench (the four ``uc3`` tests at about 410 s each, the five ``uc4`` tests
+at 215 to 240 s and ``class_stall_isolation`` at 434 s) and ``make mutants``
+are what is left.
+
+Compiler optimization
+~~~~~~~~~~~~~~~~~~~~~
+
+Verilator writes the design as a few functions of up to 20,000 statements
+each, and the endpoint model holds about 100 MB of such code. On one endpoint
+file of 3.1 MB, holding one function, gcc spent 27 of its 53 seconds at
+``-Os`` in alias queries. With the queries capped as above the file compiled
+in 28 seconds, and its code stayed the same size (76.9 against 77.1 kB). At
+``-O1`` it compiled in 32 seconds, or 20 with the cap, and its code grew to
+179 kB. Each of these single-file compiles read the headers as text, which
+adds about 10 seconds.
+
+The larger code of ``-O1`` did not slow the models down. Run side by side on
+the same machine, ``uc1_random_l200`` took 35.2 and 36.7 CPU seconds on the
+``-O1`` endpoint model against 38.3 and 38.5 on the ``-Os`` model, and 33.3 on
+the capped ``-O1`` model against 35.2. Every line that the test prints was the
+same on each model, apart from the run times. At ``-O0`` the models compile in
+less time but run 2 to 15 times slower. The table gives CPU seconds, each from
+one run.
+
+===========================  ======  ======  ======  ========
+CPU seconds                  -Os     -O1     -O1     -O0
+                                             capped
+===========================  ======  ======  ======  ========
+``tb_endpoint`` compile      4,182   1,838   1,517
+``tb_switch`` compile        1,608   599     491     396
+14 unit testbench compiles   2,730           1,579   963
+``uc1_random_l200``          36.2    38.7    32.1
+``uc4_weights_reads``        221     259
+``uc3_rready_l200``          411     489
+``sw_uc2_lossy_l200``        9.8     7.5     6.0     52.8
+``sw_weight_64``             18.8    18.7    14.4    over 133
+``sw_uc4_weights``           48.4    44.1    37.8
+30 unit tests, Verilator     136             125     786
+===========================  ======  ======  ======  ========
+
+The ``-Os`` column is from the ``make test`` before the change, at a load of 2
+to 4. The other columns were measured at a load of 25 to 48. The capped
+``-O1`` figures of the switch and unit testbenches are from the one full
+``make test`` after the change, and the rest from builds and tests run alone.
+The ``uc3`` and ``uc4`` runs on the ``-O1`` model took 17 to 19% more than the
+``-Os`` figures, but at that far higher load, and they were not repeated side
+by side. The ``-O0`` run of ``sw_weight_64`` was stopped after 133 CPU
+seconds.
+
+Dropped house-simulator runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The house simulator runs every unit test, among them the tests of
+``tb_credit``, ``tb_rxbuf``, ``tb_rx_frame`` and ``tb_replay``, which run the
+concurrent assertions that restate the formal properties. Of the top-level
+tests it runs ``fixed_burst`` and ``pool_empty_at_cap`` on the endpoint
+testbench and ``sw_uc1_l200`` and ``sw_reset_first_cycle`` on the switch
+testbench. ``fixed_burst`` runs seed 2 there, which no Verilator row runs.
+
+The house-simulator runs of the top-level tests below took over 100 s each, and
+were taken off the test list. Each of these tests still runs in Verilator with
+the same bound checkers and assertions, and its Verilator row is unchanged. The
+times are from the ``make test`` before the change.
+
+==========================  ==========  ===========
+Test                        Wall (s)    CPU (s)
+==========================  ==========  ===========
+``class_stall_isolation``   1,417       1,296
+``reset_midflit``           358         326
+``uc2_lossy_l200``          258         234
+``uc1_random_l200``         248         208
+``reset_first_cycle``       238         210
+``lossy_timeout``           145         187
+==========================  ==========  ===========
+
+Together they took 2,461 CPU seconds. ``class_stall_isolation`` and
+``lossy_timeout`` are listed known failures in both simulators.
