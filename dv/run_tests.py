@@ -33,7 +33,7 @@ TEST_PROGRAM_OPT = "-O0"
 # the endpoint model gcc spent half of its -Os compile in alias queries.
 # Capping the queries halved that compile and kept the code the same size. At
 # -O1 with the cap the endpoint model took about a third of the CPU time of -Os
-# to compile and ran as fast. At -O0 the other models ran 2 to 15 times slower.
+# to compile and ran as fast. At -O0 the models ran 2 to 15 times slower.
 ALIAS_LIMITS = ("--param=sccvn-max-alias-queries-per-access=50 "
                 "--param=dse-max-alias-queries-per-store=16")
 MODEL_OPT = {}
@@ -280,7 +280,7 @@ def main():
                         help="compile jobs of one model build (default: jobs, at most 4)")
     parser.add_argument("--opt", action="append", default=[], metavar="LIST=LEVEL",
                         help="compiler optimization of the models of one file list "
-                             "(for example tb_switch=-O1)")
+                             "(for example tb_switch=-Os)")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--house-build", default=os.environ.get("HOUSE_SIM_LINT", ""))
     parser.add_argument("--house-run", default=os.environ.get("HOUSE_SIM_RUN", ""))
