@@ -370,6 +370,8 @@ module tbl_rx_unpack (
       up_carry_q <= 1'b0;
       up_carry_left_q <= {LEFT_W{1'b0}};
       up_carry_strb_q <= {STRB_W{1'b0}};
+      up_carry_vc_q <= {TBL_VC_W{1'b0}};
+      up_carry_pool_q <= 1'b0;
       up_discard_q <= 1'b0;
     end else if (up_valid_s1) begin
       up_discard_q <= up_any_used ? up_last_dropped : (up_discard_q | up_abort_d);

@@ -638,6 +638,40 @@ module tb_rx_frame;
           "%0d protocol events for %0d malformed messages", protocol_events - ev0, bad));
   endtask
 
+  // End a session on VC 5 pool 1, restart, and open the new session with a
+  // stray data slot ahead of its first header. The stray slot has no header
+  // before it in its session, so it is freed to VC 0 pool 0 as after reset,
+  // and nothing is freed to the pair of the old session's last message.
+  task automatic test_stray_after_restart();
+    int ev0;
+    $display("tb_rx_frame: stray slot ahead of the first header after a restart");
+    good_message(5, 1'b1, 3, 1'b0);
+    flush_tx(1'b0);
+    drain(2000);
+
+    // Restart the link and start counting the new session's charges
+    @(negedge clk);
+    cfg_restart = 1'b1;
+    @(negedge clk);
+    cfg_restart = 1'b0;
+    beat_sof_q.delete();
+    beat_data_q.delete();
+    for (int i = 0; i < 16; i++) charged[i] = 0;
+    for (int v = 0; v < NV; v++) kept[v] = 0;
+    bring_up();
+
+    // Send the stray slot, then a good message on another pair
+    ev0 = protocol_events;
+    put(SK_DATA, rand_slot(), 0, 1'b0);
+    good_message(2, 1'b0, 2, 1'b0);
+    flush_tx(1'b0);
+    drain(2000);
+    wait_cycles(300);
+    check(protocol_events - ev0 == 1, $sformatf(
+          "stray slot: CNT_PROTOCOL counted %0d, expected 1", protocol_events - ev0));
+    check_credit();
+  endtask
+
   // Fill every tail row to 7 slots, then complete the open message on VC 0
   // in a beat that also completes the rows of the seven other VCs. With two
   // held rows the message is a 10-slot write whose header lands on tail
@@ -709,6 +743,7 @@ module tb_rx_frame;
       "held2_last": test_held(2, 1'b1);
       "malformed_random": test_malformed_random(3000);
       "held3": test_held(3);
+      "stray_after_restart": test_stray_after_restart();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
