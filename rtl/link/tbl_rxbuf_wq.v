@@ -57,8 +57,6 @@ module tbl_rxbuf_wq (
   // after every other row of the beat, so a held row, which holds slots of
   // that message, is always among the newest. That VC is known early from
   // the unpacker's registers, which keeps the mask off the late push.
-  reg [3:0] wq_order[0:NV-1];
-  reg [4:0] wq_space;
   reg [4:0] wq_taken_n;
   reg [NV-1:0] wq_taken;
   reg [NV-1:0] wq_push_open;
@@ -75,35 +73,70 @@ module tbl_rxbuf_wq (
     wq_cnt_dec_base = wq_abort ? wq_cnt_dec_q - wq_held_n : wq_cnt_dec_q;
   end
 
+  // Work out from registers, for each case of abort and sure pop, the free
+  // orders and each entry's distance from the write pointer, one-hot. The
+  // late abort and pop then only choose among them, and a row's place needs
+  // no adder.
+  reg [NV-1:0] wq_room_case[0:3];
+  reg [NV-1:0] wq_dist_case[0:1][0:DEPTH-1];
+  reg [4:0] wq_space_case[0:3];
+  reg [4:0] wq_cnt_case;
+  reg [PTR_W-1:0] wq_wr_case;
+  reg [PTR_W-1:0] wq_dist;
+  integer c;
+
   always @* begin
-    wq_space   = DEPTH_N - wq_cnt_base + {4'd0, wq_pop_sure};
-    wq_taken_n = 5'd0;
-    for (v = 0; v < NV; v = v + 1) wq_push_open[v] = wq_push[v] & ~wq_push_last[v];
-    for (v = 0; v < NV; v = v + 1) begin
-      wq_order[v] = 4'd0;
-      for (i = 0; i < NV; i = i + 1) begin
-        if (i != v && (i < v || wq_push_last[v]))
-          wq_order[v] = wq_order[v] + {3'd0, wq_push_open[i]};
+    for (c = 0; c < 4; c = c + 1) begin
+      wq_cnt_case = c[1] ? wq_cnt_q - wq_held_n : wq_cnt_q;
+      wq_space_case[c] = DEPTH_N - wq_cnt_case + {4'd0, c[0]};
+      for (i = 0; i < NV; i = i + 1) wq_room_case[c][i] = ({1'b0, i[3:0]} < wq_space_case[c]);
+    end
+    for (c = 0; c < 2; c = c + 1) begin
+      wq_wr_case = c[0] ? wq_wr_q - wq_held_n[PTR_W-1:0] : wq_wr_q;
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        wq_dist = e[PTR_W-1:0] - wq_wr_case;
+        for (i = 0; i < NV; i = i + 1) wq_dist_case[c][e][i] = (wq_dist == i[PTR_W-1:0]);
       end
-      wq_taken[v] = wq_push[v] && ({1'b0, wq_order[v]} < wq_space);
-      wq_taken_n  = wq_taken_n + {4'd0, wq_taken[v]};
     end
   end
 
-  // Place each taken row at the write pointer plus its order
+  wire [1:0] wq_case = {wq_abort, wq_pop_sure};
+  wire [NV-1:0] wq_room = wq_room_case[wq_case];
+  wire [4:0] wq_space = wq_space_case[wq_case];
+
+  // Count the pushes before each VC one-hot, and place the open VC's row last
+  reg [NV-1:0] wq_rank[0:NV];
+  reg [NV-1:0] wq_pos[0:NV-1];
+  reg [3:0] wq_push_n;
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1) wq_push_open[v] = wq_push[v] & ~wq_push_last[v];
+    wq_rank[0] = {{(NV - 1) {1'b0}}, 1'b1};
+    for (v = 0; v < NV; v = v + 1)
+    wq_rank[v+1] = wq_push_open[v] ? {wq_rank[v][NV-2:0], 1'b0} : wq_rank[v];
+    wq_push_n = 4'd0;
+    for (v = 0; v < NV; v = v + 1) begin
+      wq_pos[v]   = wq_push_last[v] ? wq_rank[NV] : wq_rank[v];
+      wq_taken[v] = wq_push[v] && |(wq_pos[v] & wq_room);
+      wq_push_n   = wq_push_n + {3'd0, wq_push[v]};
+    end
+    wq_taken_n = ({1'b0, wq_push_n} < wq_space) ? {1'b0, wq_push_n} : wq_space;
+  end
+
+  // Place each taken row at the entry whose distance equals its order
   reg [NV-1:0] wq_sel[0:DEPTH-1];
   reg [2:0] wq_in_vc[0:DEPTH-1];
   reg [RW-1:0] wq_in_row[0:DEPTH-1];
-  reg [PTR_W-1:0] wq_slot;
+  reg [NV-1:0] wq_at[0:DEPTH-1];
 
   // Select each entry's row by its one-hot select, without encoding the VC first
   always @* begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      wq_in_vc[e]  = 3'd0;
+      wq_at[e] = wq_abort ? wq_dist_case[1][e] : wq_dist_case[0][e];
+      wq_in_vc[e] = 3'd0;
       wq_in_row[e] = {RW{1'b0}};
       for (v = 0; v < NV; v = v + 1) begin
-        wq_slot = wq_wr_base + wq_order[v][PTR_W-1:0];
-        wq_sel[e][v] = wq_taken[v] && (wq_slot == e[PTR_W-1:0]);
+        wq_sel[e][v] = wq_push[v] && |(wq_pos[v] & wq_at[e] & wq_room);
         if (wq_sel[e][v]) wq_in_vc[e] = wq_in_vc[e] | v[2:0];
         wq_in_row[e] = wq_in_row[e] | (wq_push_row[RW*v+:RW] & {RW{wq_sel[e][v]}});
       end
