@@ -98,34 +98,52 @@ module tbl_rxbuf_bank #(
   end
 
   // Grant each bank to one reader, round robin. A forced row write takes
-  // its bank first and that bank's reader waits a cycle.
-  reg [GW-1:0] bk_rr_q[0:NB-1];
+  // its bank first and that bank's reader waits a cycle. Each bank keeps
+  // the groups after its last grant as a mask, so the pick is the first
+  // request above the mask's start, or else the first request at all, and
+  // no request vector is rotated.
+  reg [NCONS-1:0] bk_after_q[0:NB-1];
   reg [NCONS-1:0] bk_grant_r;
   reg [NB-1:0] bk_rd_en_r;
   reg [GW-1:0] bk_rd_grp[0:NB-1];
   reg [NB*3-1:0] bk_rd_vc_r;
   reg [NB*BANK_AW-1:0] bk_rd_row_r;
-  reg [GW-1:0] bk_pick;
-  integer bk_idx;
+  reg [NCONS-1:0] bk_bank_req[0:NB-1];
+  reg [NCONS-1:0] bk_bank_late[0:NB-1];
+  reg [NCONS-1:0] bk_bank_pick[0:NB-1];
+  reg [NCONS-1:0] bk_after_n[0:NB-1];
+  reg bk_found;
 
   always @* begin
     bk_grant_r = {NCONS{1'b0}};
     for (b = 0; b < NB; b = b + 1) begin
-      bk_rd_en_r[b] = 1'b0;
-      bk_rd_grp[b]  = {GW{1'b0}};
-      for (i = 1; i <= NCONS; i = i + 1) begin
-        bk_idx = {{(32 - GW) {1'b0}}, bk_rr_q[b]} + i;
-        if (bk_idx >= NCONS) bk_idx = bk_idx - NCONS;
-        bk_pick = bk_idx[GW-1:0];
-        if (!bk_rd_en_r[b] && !(bk_must_write && bk_force_bank == b[1:0]) &&
-            bk_want_ram[bk_pick] && (bk_req_bank[2*bk_pick+:2] == b[1:0])) begin
-          bk_rd_en_r[b] = 1'b1;
-          bk_rd_grp[b]  = bk_pick;
+      for (i = 0; i < NCONS; i = i + 1)
+      bk_bank_req[b][i] = bk_want_ram[i] && (bk_req_bank[2*i+:2] == b[1:0]) &&
+          !(bk_must_write && bk_force_bank == b[1:0]);
+      bk_bank_late[b] = bk_bank_req[b] & bk_after_q[b];
+
+      // Pick the first request of the late range, or else of all
+      bk_bank_pick[b] = {NCONS{1'b0}};
+      bk_found = 1'b0;
+      for (i = 0; i < NCONS; i = i + 1) begin
+        if (!bk_found && (bk_bank_late[b] != {NCONS{1'b0}} ? bk_bank_late[b][i] :
+                          bk_bank_req[b][i])) begin
+          bk_bank_pick[b][i] = 1'b1;
+          bk_found = 1'b1;
         end
       end
+
+      // Mark the groups after the pick for the next round
+      bk_after_n[b][0] = 1'b0;
+      for (i = 1; i < NCONS; i = i + 1)
+      bk_after_n[b][i] = bk_after_n[b][i-1] | bk_bank_pick[b][i-1];
+
+      bk_rd_en_r[b] = bk_bank_req[b] != {NCONS{1'b0}};
+      bk_rd_grp[b]  = {GW{1'b0}};
+      for (i = 0; i < NCONS; i = i + 1) if (bk_bank_pick[b][i]) bk_rd_grp[b] = i[GW-1:0];
       bk_rd_vc_r[3*b+:3] = bk_req_vc[3*bk_rd_grp[b]+:3];
       bk_rd_row_r[BANK_AW*b+:BANK_AW] = bk_req_row[BANK_AW*bk_rd_grp[b]+:BANK_AW];
-      if (bk_rd_en_r[b]) bk_grant_r[bk_rd_grp[b]] = 1'b1;
+      bk_grant_r = bk_grant_r | bk_bank_pick[b];
     end
   end
 
@@ -168,14 +186,14 @@ module tbl_rxbuf_bank #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_wr_from_q <= {NB{1'b1}};
-      for (b = 0; b < NB; b = b + 1) bk_rr_q[b] <= {GW{1'b0}};
+      for (b = 0; b < NB; b = b + 1) bk_after_q[b] <= {{(NCONS - 1) {1'b1}}, 1'b0};
     end else begin
       if (bk_wr_en) begin
         for (b = 0; b < NB; b = b + 1)
         bk_wr_from_q[b] <= (bk_wr_bank == 2'd3) || (b[1:0] > bk_wr_bank);
       end
       for (b = 0; b < NB; b = b + 1) begin
-        if (bk_rd_en_r[b]) bk_rr_q[b] <= bk_rd_grp[b];
+        if (bk_rd_en_r[b]) bk_after_q[b] <= bk_after_n[b];
       end
     end
   end
