@@ -62,25 +62,29 @@ module tbl_rxbuf #(
   reg rb_som_seen;
   reg rb_som_pool;
   reg [4:0] rb_open_slots;
+  reg [7:0] rb_last_slot;
+  reg [7:0] rb_last_som;
+  reg [7:0] rb_open_mask;
 
+  // Mark the last valid slot and the last start of a message one-hot, and
+  // count the open message's slots of the beat side by side rather than slot
+  // after slot
   always @* begin
-    rb_last_eom = 1'b0;
+    for (g = 0; g < 8; g = g + 1) begin
+      rb_last_slot[g] = rb_beat_valid[g] && ((rb_beat_valid >> (g + 1)) == 8'd0);
+      rb_last_som[g]  = rb_beat_valid[g] && up_slot_som[g] &&
+          (((rb_beat_valid & up_slot_som) >> (g + 1)) == 8'd0);
+    end
+    rb_som_seen = |rb_last_som;
+    rb_last_eom = |(rb_last_slot & up_slot_eom);
+    rb_som_pool = |(rb_last_som & up_slot_pool);
     rb_last_vc = 3'd0;
-    rb_som_seen = 1'b0;
-    rb_som_pool = 1'b0;
+    rb_open_mask[0] = !rb_som_seen || rb_last_som[0];
+    for (g = 1; g < 8; g = g + 1) rb_open_mask[g] = rb_open_mask[g-1] || rb_last_som[g];
     rb_open_slots = 5'd0;
     for (g = 0; g < 8; g = g + 1) begin
-      if (rb_beat_valid[g]) begin
-        rb_last_eom = up_slot_eom[g];
-        rb_last_vc  = up_slot_vc[3*g+:3];
-        if (up_slot_som[g]) begin
-          rb_som_seen   = 1'b1;
-          rb_som_pool   = up_slot_pool[g];
-          rb_open_slots = 5'd1;
-        end else begin
-          rb_open_slots = rb_open_slots + 5'd1;
-        end
-      end
+      if (rb_last_slot[g]) rb_last_vc = rb_last_vc | up_slot_vc[3*g+:3];
+      rb_open_slots = rb_open_slots + {4'd0, rb_beat_valid[g] && rb_open_mask[g]};
     end
   end
 
