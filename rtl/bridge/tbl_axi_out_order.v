@@ -36,7 +36,6 @@ module tbl_axi_out_order #(
   reg [TAG_W-1:0] ord_walk_q;
 
   reg [TAG_W-1:0] ord_ready_q[0:NUM_ID-1];
-  reg [5:0] ord_ready_wr_q;
   reg [5:0] ord_ready_rd_q;
   reg [5:0] ord_ready_rd_inc_q;
   reg [6:0] ord_ready_count_q;
@@ -165,13 +164,11 @@ module tbl_axi_out_order #(
     ord_release_at[l+1] = ord_release_s1[l] ? {ord_release_at[l][14:0], 1'b0} : ord_release_at[l];
   end
 
-  // Ready queue. Each entry's distance from the write pointer is taken from registers, so
-  // a release only looks up its number at that distance.
+  // Ready queue. Each entry keeps its distance from the write pointer in its own register,
+  // so a release only looks up its number at that distance, and no shared pointer fans out
+  // to every entry.
   reg [5:0] ord_ready_off[0:NUM_ID-1];
   integer e;
-  always @(*) begin
-    for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off[e] = e[5:0] - ord_ready_wr_q;
-  end
 
   always @(posedge clk) begin
     for (e = 0; e < NUM_ID; e = e + 1) begin
@@ -183,31 +180,32 @@ module tbl_axi_out_order #(
     end
   end
 
-  // Move the pointers by the one-hot total, choosing among steps added ahead
+  // Move the distances and the count by the one-hot total, choosing among steps added ahead
   assign ord_ready_pop = rdy_pop && (ord_ready_count_q != 7'd0);
-  reg [5:0] ord_ready_wr_n;
+  reg [5:0] ord_ready_off_n[0:NUM_ID-1];
   reg [6:0] ord_ready_count_n;
   reg [6:0] ord_ready_count_step;
   always @(*) begin
-    ord_ready_wr_n = 6'd0;
     ord_ready_count_n = 7'd0;
+    for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off_n[e] = 6'd0;
     for (l = 0; l <= NUM_SRC; l = l + 1) begin
       ord_ready_count_step = ord_ready_count_q + l[6:0] - {6'd0, ord_ready_pop};
       if (ord_release_at[NUM_SRC][l]) begin
-        ord_ready_wr_n = ord_ready_wr_n | (ord_ready_wr_q + l[5:0]);
         ord_ready_count_n = ord_ready_count_n | ord_ready_count_step;
+        for (e = 0; e < NUM_ID; e = e + 1)
+        ord_ready_off_n[e] = ord_ready_off_n[e] | (ord_ready_off[e] - l[5:0]);
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ord_ready_wr_q <= 6'd0;
+      for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off[e] <= e[5:0];
       ord_ready_rd_q <= 6'd0;
       ord_ready_rd_inc_q <= 6'd1;
       ord_ready_count_q <= 7'd0;
     end else begin
-      ord_ready_wr_q <= ord_ready_wr_n;
+      for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off[e] <= ord_ready_off_n[e];
       if (ord_ready_pop) begin
         ord_ready_rd_q <= ord_ready_rd_inc_q;
         ord_ready_rd_inc_q <= ord_ready_rd_inc_q + 6'd1;
