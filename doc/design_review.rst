@@ -767,12 +767,12 @@ only. The receive framing change was built with the fixes given in the table.
      - The interface now says that every slot of a malformed message, stray
        slots included, is freed to the VC and pool of the last header before
        it. A stray slot ahead of the first header of a session has no such
-       header. The unpacker as reviewed does not clear its carried VC and
-       pool at a flush, so that slot goes to the pair left from the last
-       session, and the interface does not state the case.
+       header, and the interface frees it to VC 0, pool 0. The unpacker
+       clears its carried VC and pool at a flush as at reset.
      - ``rx_unit`` and ``rx_frame_malformed_random`` (random malformed
-       traffic, credit of every pair checked). A stray slot ahead of the
-       first header of a session is not tested.
+       traffic, credit of every pair checked), and
+       ``rx_frame_stray_after_restart`` (a stray slot opening the session
+       after a restart).
    * - F5
      - The held mask is placed on the row-write queue's push ahead of the
        order sums. The row completion arrives late in the cycle, and the queue

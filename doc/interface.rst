@@ -331,7 +331,9 @@ slot appears outside one, or when the strobe slots do not match the header. It
 then resynchronizes at the next header slot. Nothing of a malformed message is
 delivered, and the slots up to the next header slot belong to it. Its slots
 are freed as those of a response on a request VC are, each one to the VC and
-pool of the last header before it. Empty slots inside a message are skipped.
+pool of the last header before it. A slot ahead of the first header of a
+session has no such header and is freed to VC 0, pool 0. Empty slots inside a
+message are skipped.
 
 Source and destination dies, and a tag in every response, let a switch route
 each response back to its requester and let the requester match write

@@ -260,9 +260,7 @@ them without failing.
   before messages were shown to their consumers only once whole. The cause is
   not analysed.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
-  cycle count once. A stray slot ahead of the first header of a session is
-  credited to the pair of the previous session's last message, because the
-  unpacker keeps its carried VC and pool across a flush. No test covers it.
+  cycle count once.
 - `restart_under_responses` does not reach its case on seed 1 (no flush
   falls in the cycle after a request consumer waited), so it stops on its
   cover check.
