@@ -216,6 +216,12 @@ stream never carries a cut message and never starts a message inside another
 one. A beat that is valid at the flush stays valid until it is taken. The
 messages not yet started at the flush are discarded.
 
+Each receive stream holds up to 40 slots of its VC beside the 1,024 rows of
+the receive buffer: up to 32 read from the rows and not yet sent as beats, and
+the eight of the beat in its ``sw_rx`` output register. While its ready is held
+low, a VC can therefore keep 40 slots more than its rows hold. The depth is the
+same for every VC.
+
 Flit format
 -----------
 
