@@ -1250,8 +1250,10 @@ alone, and free the malformed message's slots, so that the next sync flit
 reports every slot sent on every (VC, pool) pair as freed.
 
 In ``sw_rx_overrun`` every message delivered must be one that was sent, in
-order and whole. At least 18 messages cannot fit the buffer, and at most the 55
-messages past the shared pool (444 of 17 slots fit its 7,552) may be dropped.
+order and whole. The receive buffer and the two held streams keep at most
+8,192 + 2 x 40 = 8,272 slots, so at least 13 messages of 17 slots cannot fit,
+and at most the 55 messages past the shared pool (444 of 17 slots fit its
+7,552) may be dropped.
 ``CNT_PROTOCOL`` must count every dropped message and at most the 55.
 
 In ``sw_restart_flush`` the sinks check the framing of every beat, the

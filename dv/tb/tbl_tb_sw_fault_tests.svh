@@ -4,6 +4,7 @@
   localparam bit [11:0] FAULT_REG_INIT_QUIET = 12'h080;
   localparam bit [11:0] FAULT_REG_CNT_PROTOCOL = 12'h114;
   localparam int FAULT_BUFFER_SLOTS = 8192;
+  localparam int FAULT_STREAM_SLOTS = 40;
   localparam int FAULT_SHARED_SLOTS = 7552;
   localparam int FAULT_COUNTER_WRAP = 8192;
   localparam int FAULT_FEED_DEPTH = 2;
@@ -392,11 +393,13 @@
       force_q[0][6+k].push_back(build_msg(0, 6 + k, OP_RD_RSP, 16, 1'b0, 10'(n)));
       sent_slots += 17 * count[k];
     end
-    min_dropped = (sent_slots - FAULT_BUFFER_SLOTS + 16) / 17;
+    // Count the two held streams' 40 slots each beside the buffer's rows. Of 8,483 slots at
+    // most 8,192 + 2 x 40 = 8,272 stay, so the other 211 drop at least 13 messages of 17 slots.
+    min_dropped = (sent_slots - FAULT_BUFFER_SLOTS - 2 * FAULT_STREAM_SLOTS + 16) / 17;
     pool_overflows = count[0] + count[1] - FAULT_SHARED_SLOTS / 17;
     $display(
-        "[cycle %0d] %s: %0d and %0d messages of 17 slots on VCs 6 and 7, received as shared, %0d slots against a buffer of %0d",
-        cycle, test_name, count[0], count[1], sent_slots, FAULT_BUFFER_SLOTS);
+        "[cycle %0d] %s: %0d and %0d messages of 17 slots on VCs 6 and 7, received as shared, %0d slots against a buffer of %0d and two held streams of %0d",
+        cycle, test_name, count[0], count[1], sent_slots, FAULT_BUFFER_SLOTS, FAULT_STREAM_SLOTS);
 
     // Wait until every message has crossed the channel
     deadline = cycle + 30000;

@@ -248,12 +248,6 @@ them without failing.
   build, the endpoint's aligner and row store, the switch port's row store
   and the bridge units other than the parser have not been laid out
   (`syn/README.rst`).
-- A peer that ignores credit gets every kept message delivered intact and
-  the rest dropped whole, but `sw_rx_overrun` fails its own lower bound (13
-  of 499 messages dropped, at least 18 expected), because the bound counts
-  only the 8,192 slots of the buffer's rows, while each stream's output stage
-  also holds slots that have left the buffer. The specification does not give
-  that stage's depth.
 - `lossy_timeout` stops on its corner check on seed 1: no transaction taken
   before the cut ends OKAY after the flush (0 OKAY, 766 SLVERR), although
   every data, order, status and bound check passes. The corner was reached
