@@ -237,10 +237,18 @@ Test                       Scenario
                            cycles plus one for each R beat its port returns. A request
                            taken after the drops started must end with SLVERR on every
                            beat, and an earlier one returns OKAY beats with the right
-                           data or SLVERR. After the channel recovers, both sides are
-                           restarted through ``LINK_CTRL`` and new traffic must run
-                           clean. Requests taken while the link was down may end
-                           either way and are counted.
+                           data or SLVERR. Before the drops start, the IDs of instance
+                           1 change class every second request, and HBM 0 holds the
+                           read data of class 1 until the requesters have stopped and
+                           no data flit has crossed 0->1 for L + 200 cycles. The reads
+                           answered on other classes then wait in their port behind an
+                           unanswered class 1 read of their ID, and at least one must
+                           end OKAY with its data after the flush. Traffic then runs
+                           for 1,000 more cycles before the drops, with instance 1 off
+                           class 1, because no credit reaches it after the cut. After the
+                           channel recovers, both sides are restarted through
+                           ``LINK_CTRL`` and new traffic must run clean. Requests taken
+                           while the link was down may end either way and are counted.
 =========================  ================================================================
 
 Unit tests

@@ -1797,6 +1797,60 @@ module tb_endpoint;
     end
   endtask
 
+  // Class whose read data HBM 0 holds before the cut in lossy_timeout
+  localparam int TIMEOUT_HELD_CLASS = 1;
+
+  // Count the reads of instance 1 that wait behind an earlier read of their ID on the held class
+  function automatic int timeout_waiting_reads();
+    int count = 0;
+    for (int k = NUM_PORT * NUM_ID; k < NUM_MASTER * NUM_ID; k++) begin
+      bit blocked = 1'b0;
+      for (int j = 0; j < rd_pend[k].size(); j++) begin
+        if (rd_pend[k][j].qos[3:2] == 2'(TIMEOUT_HELD_CLASS)) blocked = 1'b1;
+        else if (blocked) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // True once every request is sent, every read of instance 1 not behind a held one has ended,
+  // instance 0 has nothing outstanding and HBM 0 holds nothing outside the held class
+  function automatic bit timeout_settled();
+    for (int m = 0; m < NUM_MASTER; m++) if (mstat[m].queued > 0) return 1'b0;
+    for (int m = 0; m < NUM_PORT; m++) if (outstanding[m] > 0) return 1'b0;
+    for (int c = 0; c < 4; c++)
+    if (c != TIMEOUT_HELD_CLASS && g_inst[0].u_hbm.class_active[c] > 0) return 1'b0;
+    for (int k = NUM_PORT * NUM_ID; k < NUM_MASTER * NUM_ID; k++)
+    if (rd_pend[k].size() > 0 && rd_pend[k][0].qos[3:2] != 2'(TIMEOUT_HELD_CLASS)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Wait until the traffic has settled and channel 0->1 has carried no data flit for L + 200
+  // cycles, so that every response HBM 0 gave has reached instance 1
+  task automatic timeout_settle(int latency);
+    longint deadline, quiet_since, flits;
+    deadline = cycle + 30000;
+    flits = cstat[0].all_data_flits;
+    quiet_since = cycle;
+    while (cycle < deadline) begin
+      @(negedge clk);
+      if (cstat[0].all_data_flits != flits) begin
+        flits = cstat[0].all_data_flits;
+        quiet_since = cycle;
+      end
+      if (timeout_settled() && cycle - quiet_since > longint'(latency) + 200) break;
+    end
+    if (cycle >= deadline) fail("the traffic did not settle with one class held");
+    else
+      $display(
+          "[cycle %0d] settled with class %0d held: no data flit on 0->1 since cycle %0d, %0d transactions outstanding",
+          cycle,
+          TIMEOUT_HELD_CLASS,
+          quiet_since,
+          total_outstanding()
+      );
+  endtask
+
   // Drop every flit of one direction until both sides declare the link failed, then restart it
   task automatic test_timeout(int per_port);
     bit [31:0] count[NUM_INST][6];
@@ -1812,14 +1866,39 @@ module tb_endpoint;
     $display("[cycle %0d] REPLAY_TIMEOUT %0d cycles, RETRY_LIMIT %0d", cycle, timeout_value,
              retry_value);
 
-    // Take responses at once so that few wait at the ports when the link fails
+    // Take responses at once so that few wait at the ports when the link fails, and move each
+    // ID of instance 1 to another class every second request
     set_all(MODE_RANDOM, 1 << 24);
     for (int m = 0; m < NUM_MASTER; m++) begin
       mcfg[m].bready_pct = 100;
       mcfg[m].rready_pct = 100;
+      if (m >= NUM_PORT) mcfg[m].class_every = 2;
       mcfg[m].go = 1'b1;
     end
-    wait_cycles(4000);
+    wait_cycles(3000);
+
+    // Hold the read data of one class at HBM 0, so that a read of instance 1 on it stays
+    // unanswered while the later reads of its ID on other classes return and wait behind it
+    g_inst[0].u_hbm.hold_read_class = 4'(1 << TIMEOUT_HELD_CLASS);
+    $display("[cycle %0d] HBM 0 holds the read data of class %0d", cycle, TIMEOUT_HELD_CLASS);
+    wait_cycles(1000);
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = mstat[m].generated;
+    timeout_settle(latency);
+    held = timeout_waiting_reads();
+    $display(
+        "FIGURE lossy_timeout: %0d reads of instance 1 answered and waiting behind an unanswered class %0d read of their ID",
+        held, TIMEOUT_HELD_CLASS);
+    if (held == 0) fail("no answered read waits behind a held one: corner not reached");
+
+    // Load the link again before the cut, with instance 1 off the held class. No credit
+    // reaches instance 1 after the cut, so held requests piling up at instance 0 would leave
+    // later pieces unsent at the flush.
+    g_inst[1].g_port[0].u_master.avoid_class = TIMEOUT_HELD_CLASS;
+    g_inst[1].g_port[1].u_master.avoid_class = TIMEOUT_HELD_CLASS;
+    g_inst[1].g_port[2].u_master.avoid_class = TIMEOUT_HELD_CLASS;
+    g_inst[1].g_port[3].u_master.avoid_class = TIMEOUT_HELD_CLASS;
+    for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = 1 << 24;
+    wait_cycles(1000);
     if (total_outstanding() == 0) fail("no transaction outstanding before the channel failed");
     for (int i = 0; i < NUM_INST; i++) begin
       apb_write(i, REG_IRQ_STATUS, 32'h1FF);
@@ -1833,6 +1912,10 @@ module tb_endpoint;
     credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
     ccfg[0].drop_all = 1'b1;
     cut_at = cycle;
+
+    // Release the held class once its responses can no longer cross
+    @(negedge clk);
+    g_inst[0].u_hbm.hold_read_class = 4'h0;
     $display("[cycle %0d] channel 0->1 drops every flit, %0d transactions outstanding", cycle,
              total_outstanding());
     deadline = cycle + longint'(timeout_value) * (longint'(retry_value) + 2) + 4 * latency + 2000;
@@ -1933,7 +2016,10 @@ module tb_endpoint;
            strict_total
            ));
     if (reset_okay == 0)
-      fail("no transaction answered before the flush returned OKAY after it: corner not reached");
+      fail($sformatf(
+           "no transaction answered before the flush returned OKAY after it, with %0d answered reads waiting behind a held one at the cut: corner not reached",
+           held
+           ));
 
 
     // Restore the channel and restart both sides in the same cycle

@@ -56,11 +56,11 @@ module tbl_tb_hbm #(
     bit          last;
   } hbeat_t;
 
-  bit     [511:0] mem               [bit                          [41:0]];
-  hreq_t          aw_q              [         $];
-  hbeat_t         w_q               [         $];
-  hreq_t          b_pend            [NUM_HBM_ID]                          [$];
-  hreq_t          r_pend            [NUM_HBM_ID]                          [$];
+  bit     [511:0] mem                    [bit                          [41:0]];
+  hreq_t          aw_q                   [         $];
+  hbeat_t         w_q                    [         $];
+  hreq_t          b_pend                 [NUM_HBM_ID]                          [$];
+  hreq_t          r_pend                 [NUM_HBM_ID]                          [$];
   int             w_beat = 0;
   hreq_t          r_cur;
   int             r_beat = 0;
@@ -70,6 +70,9 @@ module tbl_tb_hbm #(
   // Classes whose B and R responses are held back, set by a test
   bit     [  3:0] hold_class = 4'h0;
 
+  // Classes whose R responses alone are held back, set by a test
+  bit     [  3:0] hold_read_class = 4'h0;
+
   // Hold AWREADY low while the W channel keeps taking beats, set by a test
   bit             hold_aw = 1'b0;
 
@@ -77,10 +80,10 @@ module tbl_tb_hbm #(
   bit             hold_ar = 1'b0;
 
   // Response code of the R beat at each 128 B address, set by a test; OKAY where absent
-  bit     [  1:0] beat_resp         [bit                          [40:0]];
+  bit     [  1:0] beat_resp              [bit                          [40:0]];
 
   // Transactions of each class taken and not yet answered
-  int             class_active      [         4] = '{default: 0};
+  int             class_active           [         4] = '{default: 0};
 
   initial begin
     rng = rng_seed(200 + INST);
@@ -205,7 +208,7 @@ module tbl_tb_hbm #(
     start = pick(NUM_HBM_ID);
     for (int i = 0; i < NUM_HBM_ID; i++) begin
       id = (start + i) % NUM_HBM_ID;
-      if (hold_class[id%4]) continue;
+      if (hold_class[id%4] || (is_read && hold_read_class[id%4])) continue;
       if (is_read) begin
         if (r_pend[id].size() > 0 && r_pend[id][0].due <= cycle) return id;
       end else begin

@@ -248,11 +248,6 @@ them without failing.
   build, the endpoint's aligner and row store, the switch port's row store
   and the bridge units other than the parser have not been laid out
   (`syn/README.rst`).
-- `lossy_timeout` stops on its corner check on seed 1: no transaction taken
-  before the cut ends OKAY after the flush (0 OKAY, 766 SLVERR), although
-  every data, order, status and bound check passes. The corner was reached
-  before messages were shown to their consumers only once whole. The cause is
-  not analysed.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once. A stray slot ahead of the first header of a session is
   credited to the pair of the previous session's last message, because the
