@@ -201,13 +201,34 @@
   // Consumer requests of the receive buffer waiting at the cycle before a flush
   int fault_flush_waits[NUM_INST][2] = '{default: 0};
 
+  // Request-consumer waits of each instance: the last 16 cycles (bit 0 the latest), and the
+  // cycles and runs of waits in all
+  bit [15:0] fault_wait_hist[NUM_INST] = '{default: 16'h0};
+  longint fault_wait_cycles[NUM_INST] = '{default: 0};
+  longint fault_wait_runs[NUM_INST][4] = '{default: 0};
+
   for (genvar i = 0; i < NUM_INST; i++) begin : g_fault_flush
     logic [1:0] waiting_q = 2'b00;
+    int run = 0;
     always @(negedge clk) begin
-      if (g_inst[i].u_ep.u_link.u_rxbuf.u_chk.lc_flush === 1'b1)
+      if (g_inst[i].u_ep.u_link.u_rxbuf.u_chk.lc_flush === 1'b1) begin
         for (int g = 0; g < 2; g++) if (waiting_q[g]) fault_flush_waits[i][g]++;
+        if (test_name == "restart_under_responses" && fault_wait_hist[i] != '0)
+          $display("[cycle %0d] instance %0d flushes, request-consumer waits in the 16 cycles before: %b",
+                   cycle, i, fault_wait_hist[i]);
+      end
       waiting_q = g_inst[i].u_ep.u_link.u_rxbuf.u_chk.cn_req_valid &
           ~g_inst[i].u_ep.u_link.u_rxbuf.u_chk.cn_req_ready;
+
+      // Count the request-consumer waits by run length
+      fault_wait_hist[i] = {fault_wait_hist[i][14:0], waiting_q[0] === 1'b1};
+      if (waiting_q[0] === 1'b1) begin
+        fault_wait_cycles[i]++;
+        run++;
+      end else if (run > 0) begin
+        fault_wait_runs[i][(run > 4) ? 3 : run-1]++;
+        run = 0;
+      end
     end
   end
 
@@ -288,7 +309,7 @@
     link_quiet_check(test_name);
     link_report(test_name);
     report_transactions();
-    for (int i = 0; i < NUM_INST; i++)
+    for (int i = 0; i < NUM_INST; i++) begin
       $display(
           "COVER %s: instance %0d flushed %0d times with a request consumer and %0d times with a response consumer waiting on the receive buffer",
           test_name,
@@ -296,6 +317,11 @@
           fault_flush_waits[i][0],
           fault_flush_waits[i][1]
       );
+      $display(
+          "FIGURE %s: instance %0d request consumer waited on the receive buffer in %0d cycles, in runs of 1, 2, 3 and 4 or more cycles: %0d, %0d, %0d, %0d",
+          test_name, i, fault_wait_cycles[i], fault_wait_runs[i][0], fault_wait_runs[i][1],
+          fault_wait_runs[i][2], fault_wait_runs[i][3]);
+    end
     bridge_reached("flushes with a request consumer waiting on the receive buffer",
                    fault_flush_waits[0][0] + fault_flush_waits[1][0]);
   endtask

@@ -254,7 +254,9 @@ them without failing.
   unpacker keeps its carried VC and pool across a flush. No test covers it.
 - `restart_under_responses` does not reach its case on seed 1 (no flush
   falls in the cycle after a request consumer waited), so it stops on its
-  cover check.
+  cover check. The request consumer waits on the receive buffer in about
+  0.3% of the cycles, almost always for a single cycle, so a restart cannot
+  be timed to such a wait from the ports.
 - `.ci/run` needs about 18,000 s of CPU, so it cannot pass within CI's two
   hours on a 2-core machine until the test list or its builds are cut.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
