@@ -219,12 +219,14 @@ Test                       Scenario
                            at the wrap
 ``lossy_replay_credit``    a replay starting while a standalone credit flit is due.
                            Instance 0 sends 64-byte writes and instance 1 64-byte reads,
-                           ``CREDIT_CFG`` is 0x00010001, and HBM 0 and HBM 1 are held
+                           and ``CREDIT_CFG`` is 0x00010001. HBM 0 and HBM 1 are held
                            in turn for 1,500 cycles. After each release the data flit
                            that follows each of the next eight credit flits is dropped in
-                           both directions. At least one credit flit must leave during a
-                           replay or within four flits after it, and at least one credit
-                           flit must be corrupted
+                           both directions. At least one credit flit must leave during
+                           a replay or within four flits after it, and at least one
+                           credit flit and one sync flit must be corrupted. Each request
+                           to corrupt flits of a type waits for the one before it to
+                           end, because both set the same channel settings
 ``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
                            the initial credit exchange and new traffic
 ``reset_both``             both instances reset at once and 100 cycles apart
@@ -242,10 +244,18 @@ Test                       Scenario
                            cycles plus one for each R beat its port returns. A request
                            taken after the drops started must end with SLVERR on every
                            beat, and an earlier one returns OKAY beats with the right
-                           data or SLVERR. After the channel recovers, both sides are
-                           restarted through ``LINK_CTRL`` and new traffic must run
-                           clean. Requests taken while the link was down may end
-                           either way and are counted.
+                           data or SLVERR. Before the drops start, the IDs of instance
+                           1 change class every second request, and HBM 0 holds the
+                           read data of class 1 until the requesters have stopped and
+                           no data flit has crossed 0->1 for L + 200 cycles. The reads
+                           answered on other classes then wait in their port behind an
+                           unanswered class 1 read of their ID, and at least one must
+                           end OKAY with its data after the flush. Traffic then runs
+                           for 1,000 more cycles before the drops, with instance 1 off
+                           class 1, because no credit reaches it after the cut. After the
+                           channel recovers, both sides are restarted through
+                           ``LINK_CTRL`` and new traffic must run clean. Requests taken
+                           while the link was down may end either way and are counted.
 =========================  ================================================================
 
 Unit tests
@@ -1256,8 +1266,10 @@ alone, and free the malformed message's slots, so that the next sync flit
 reports every slot sent on every (VC, pool) pair as freed.
 
 In ``sw_rx_overrun`` every message delivered must be one that was sent, in
-order and whole. At least 18 messages cannot fit the buffer, and at most the 55
-messages past the shared pool (444 of 17 slots fit its 7,552) may be dropped.
+order and whole. The receive buffer and the two held streams keep at most
+8,192 + 2 x 40 = 8,272 slots, so at least 13 messages of 17 slots cannot fit,
+and at most the 55 messages past the shared pool (444 of 17 slots fit its
+7,552) may be dropped.
 ``CNT_PROTOCOL`` must count every dropped message and at most the 55.
 
 In ``sw_restart_flush`` the sinks check the framing of every beat, the

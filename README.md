@@ -253,22 +253,13 @@ them without failing.
   the switch port's row store, the inbound fetch, read queue and response
   units and the outbound response and tracker units have not
   been laid out (`syn/README.rst`).
-- A peer that ignores credit gets every kept message delivered intact and
-  the rest dropped whole, but `sw_rx_overrun` fails its own lower bound (13
-  of 499 messages dropped, at least 18 expected), because the bound counts
-  only the 8,192 slots of the buffer's rows, while each stream's output stage
-  also holds slots that have left the buffer. The specification does not give
-  that stage's depth.
-- `lossy_timeout` stops on its corner check on seed 1: no transaction taken
-  before the cut ends OKAY after the flush (0 OKAY, 766 SLVERR), although
-  every data, order, status and bound check passes. The corner was reached
-  before messages were shown to their consumers only once whole. The cause is
-  not analysed.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `restart_under_responses` does not reach its case on seed 1 (no flush
   falls in the cycle after a request consumer waited), so it stops on its
-  cover check.
+  cover check. The request consumer waits on the receive buffer in about
+  0.3% of the cycles, almost always for a single cycle, so a restart cannot
+  be timed to such a wait from the ports.
 - `.ci/run` needs about 18,000 s of CPU, so it cannot pass within CI's two
   hours on a 2-core machine until the test list or its builds are cut.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
