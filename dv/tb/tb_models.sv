@@ -3,6 +3,7 @@
 module tb_models;
 
   import tbl_tb_ref::*;
+  import tbl_tb_share_ref::*;
 
   localparam int LATENCY = 257;
   localparam int BEATS = 4000;
@@ -311,12 +312,48 @@ module tb_models;
     $display("HBM: bursts returned in the order %p", order_seen);
   endtask
 
+  // Fair shares against cases worked by hand
+  int share_cases = 0;
+
+  function automatic void share_case(string name, real capacity, int weight[], real limit[],
+                                     real expected[]);
+    real share[];
+    bit ok = 1'b1;
+    share_cases++;
+    fair_shares(capacity, weight, limit, share);
+    foreach (expected[s])
+    if (share[s] > expected[s] + 1.0e-9 || share[s] < expected[s] - 1.0e-9) ok = 1'b0;
+    check(ok, $sformatf("fair shares, %s: %p, expected %p", name, share, expected));
+  endfunction
+
+  task automatic share_tests();
+    share_case("weights 1:1:2:4, no limit", 7.5, '{1, 1, 2, 4}, '{8.0, 8.0, 8.0, 8.0},
+               '{0.9375, 0.9375, 1.875, 3.75});
+    share_case("weight 0 taken as 1", 7.5, '{0, 1}, '{8.0, 8.0}, '{3.75, 3.75});
+    share_case("heavy source limited", 7.5, '{200, 100, 100}, '{1.0, 8.0, 8.0}, '{1.0, 3.25, 3.25});
+    share_case("two limited in one pass", 7.5, '{4, 2, 1, 1}, '{1.0, 1.5, 8.0, 8.0},
+               '{1.0, 1.5, 2.5, 2.5});
+    share_case("second source limited only in the second pass", 7.5, '{1, 1, 1}, '{1.0, 3.0, 8.0},
+               '{1.0, 3.0, 3.5});
+    share_case("offered load under capacity", 7.5, '{5, 1}, '{1.0, 2.0}, '{1.0, 2.0});
+    share_case("limit equal to the weighted part", 6.0, '{1, 1, 1}, '{2.0, 8.0, 8.0},
+               '{2.0, 2.0, 2.0});
+    check(link_slot_rate() == 7.5, $sformatf("link slot rate %f", link_slot_rate()));
+    check(stream_slot_rate(1) == 1.0 && stream_slot_rate(8) == 8.0 && stream_slot_rate(9
+          ) == 4.5 && stream_slot_rate(16) == 8.0 && stream_slot_rate(17) == 17.0 / 3.0,
+          "stream slot rates of 1, 8, 9, 16 and 17 slots");
+    check(share_within(15.5, 12.5) && !share_within(15.6, 12.5) && share_within(9.5, 12.5
+          ) && !share_within(9.4, 12.5), "share allowance of 3 points");
+    $display("fair shares: %0d cases checked", share_cases);
+  endtask
+
   initial begin
     #1;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     crc_vectors("dv/tests/cases/crc_vectors.txt");
+    share_tests();
     channel_tests();
     hbm_tests();
     $display("tb_models: %0d checks, %0d errors", checks, errors);
