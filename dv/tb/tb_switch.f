@@ -21,6 +21,7 @@ dv/checkers/tbl_tx_srcq_chk.sv
 dv/checkers/tbl_slot_mon.sv
 dv/tb/tbl_tb_refmodel.sv
 dv/tb/tbl_tb_sw_ref.sv
+dv/tb/tbl_tb_share_ref.sv
 dv/tb/tbl_tb_channel.sv
 dv/tb/tbl_tb_apb.sv
 dv/tb/tbl_tb_sw_source.sv

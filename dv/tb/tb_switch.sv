@@ -6,6 +6,7 @@ module tb_switch;
 
   import tbl_tb_ref::*;
   import tbl_tb_sw_ref::*;
+  import tbl_tb_share_ref::*;
 
   localparam int HALF_PERIOD = 1111;
   localparam int PROGRESS_EVERY = 5000;
@@ -1350,6 +1351,7 @@ module tb_switch;
   endtask
 
   `include "dv/tb/tbl_tb_sw_fault_tests.svh"
+  `include "dv/tb/tbl_tb_sw_share_tests.svh"
 
   initial begin
     rst_n[0] = 1'b1;
@@ -1386,6 +1388,7 @@ module tb_switch;
         watchdog = 140000;
       end
       "sw_uc5": window = 8000;
+      "sw_share_random": watchdog = 140000;
       "sw_reset_alone": msgs = 200;
       "sw_reset_midtraffic": msgs = 300;
       "sw_reset_first_cycle": msgs = 200;
@@ -1434,6 +1437,7 @@ module tb_switch;
   `TBL_TEST("sw_rx_overrun", test_overrun())
   `TBL_TEST("sw_restart_flush", test_restart_flush(16))
   `TBL_TEST("sw_cap_lowered", test_cap_lowered())
+  `TBL_TEST("sw_share_random", test_share_random())
   `TBL_TEST_UNKNOWN
 
 endmodule
