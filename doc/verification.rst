@@ -1260,3 +1260,53 @@ arrive in order. In ``sw_cap_lowered`` no slot of VC 2 may be sent while the
 peer holds VC 2's messages, and after the release every shared grant on VC 2
 must keep the sender's shared slots in use within the cap of 100. Every test
 fails on any bound assertion.
+
+Weighted shares at random weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sw_share_random`` draws its stimulus once from its seed. Four to eight VCs
+of instance 0 are busy, each with a weight of 1 to 255 and one message length
+of 1 to 17 slots (write requests of 2 to 17 slots on request VCs, write
+responses of 1 slot or read responses of 2 to 17 on response VCs). Most
+sources are kept full. The one or two heaviest are paced at 20 to 80% of their
+weighted part of the link, so they offer less than their share and must leave
+the rest to the others. The test prints every drawn value before traffic starts.
+
+The expected shares come from a transaction-level reference in
+``dv/tb/tbl_tb_share_ref.sv``. It divides a capacity by weighted max-min
+fairness (a weight of 0 counts as 1) among sources that each carry at most a
+limit. A source's limit is its pace, or else what its stream carries at one
+beat per cycle (``n / ceil(n / 8)`` slots per cycle for ``n``-slot messages),
+and the link carries 7.5 payload slots per cycle. The model self-test
+``tb_models`` checks the reference against cases worked by hand.
+
+The window is the 100,000 cycles of use case 4 and opens 4L + 1,000 cycles
+after the sources start. The capacity divided is what the link carried in the
+window, so the share check does not depend on the link's use. Each VC's share
+of the message slots must be within 3 points of its fair share. The deviation
+relative to the fair share is printed beside it, for comparison with the tests
+above, and is not checked. Where the sources offer at least the link's 7.5
+slots per cycle, at least 90% of the flit capacity must be used (use case 1).
+The reference assumes that the arbiter's two grants per cycle are enough, so
+the test fails if the drawn sources need more than two messages per cycle at
+their fair shares.
+
+The seeds are 1 to 6 in order. Seed 36 is added because it draws three
+weights above 200, which seeds 1 to 6 draw only once. The stimulus that each
+seed draws is:
+
+=========================  ===  ====  =======  =======  ===========================
+Test                       L    VCs   Weights  Lengths  Paced VCs (weight, slots per
+                                                        cycle)
+=========================  ===  ====  =======  =======  ===========================
+``sw_share_random_s1``     200  6     1-224    3-17     VC 3 (224, 1.748)
+``sw_share_random_s2``     200  8     4-110    5-16     VC 4 (110, 1.634)
+``sw_share_random_s3``     200  8     3-127    2-16     VC 6 (127, 0.880)
+``sw_share_random_s4``     400  5     1-62     1-17     VC 4 (62, 0.570), VC 1 (13,
+                                                        0.383)
+``sw_share_random_s5``     200  8     1-106    2-15     VC 0 (106, 1.306), VC 1 (81,
+                                                        0.599)
+``sw_share_random_s6``     300  6     2-55     7-16     VC 3 (49, 2.112), VC 0 (55,
+                                                        0.646)
+``sw_share_random_s36``    200  8     6-248    1-14     VC 3 (248, 1.232)
+=========================  ===  ====  =======  =======  ===========================

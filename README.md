@@ -137,6 +137,8 @@ link.
 | VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 24.98 to 25.01% |
 | VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 41.12, 22.18, 24.00, 12.71% |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 67.18% |
+| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3 points of the weighted max-min share | met on 5 of 7 seeds, 6.65 points low on one VC of `_s2`, 5.10 to 15.22 points off on three VCs of `_s36` |
+| flit capacity used in the same tests | >= 90% | 83.49 to 99.81%, missed on `_s4` (84.22%) and `_s36` (83.49%) |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 11.12, 22.19, 22.29, 44.40% |
@@ -193,7 +195,12 @@ them without failing.
   256 B writes the endpoint gives 26.47, 23.53, 23.53, 26.47% at equal
   weights (`weight_equal_ports`), 11.12, 22.19, 22.29, 44.40% at port weights
   4:8:16:32 (`weight_ratio_ports`) and 21.35, 27.08, 20.21, 31.36% at the same
-  VC weights (`weight_ratio_vcs`). A new refill rule with a second grant from any
+  VC weights (`weight_ratio_vcs`). With weights and message lengths drawn from a seed
+  (`sw_share_random_*`), a kept-full VC of seed 2 gets 14.13% of the slots
+  against a max-min share of 20.78%, a VC of weight 248 that offers 1.232
+  slots per cycle gets 0.28 of them (seed 36), and the link is 84.22 and
+  83.49% used on seeds 4 and 36, although the sources offer at least twice what it
+  carries. A new refill rule with a second grant from any
   tier was drafted, reviewed (W1, W2) and built, but taken back out, because it
   broke three weighted phases of the packer's unit test. With saturated 256 B
   writes and weights 1:1:2:4 the weight-1 port 0 gets 13.18% against 12.5%
