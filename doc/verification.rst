@@ -106,9 +106,11 @@ and the shares are set by the inbound bridge's issue order (the second review's
 case R6).
 
 Each test prints its figure beside the target on a line that starts with
-``FIGURE``. A figure below its target is printed as a miss and does not fail the
-test. It is listed in the README's known issues with the test that measured it.
-Data, order, response and counter checks fail the test.
+``FIGURE``. A figure below its target is printed as ``MISS``, and the test
+runner fails a test whose log holds such a line, as it fails a broken check.
+A test that misses a target is therefore listed in
+``dv/tests/known_failures.txt`` with its figure, and in the README's known
+issues. Data, order, response and counter checks fail the test as well.
 
 Measurement window
 ~~~~~~~~~~~~~~~~~~
@@ -842,8 +844,7 @@ A VC holds at most its cap in the shared pool plus its 64 reserved slots, so a
 ``peak_vc`` above ``VC_CAP + 64`` or a ``peak_shared`` above 7,552 fails every
 test in this group. Data, order, responses and the final memory contents are
 checked against the reference model once the stall is released, as in use
-case 1. A share below its target is printed as ``MISS`` and does not fail the
-test. The README lists it with the test that measured it.
+case 1. A share below its target is printed as ``MISS`` and fails the test.
 
 Caps are chosen per test, because one cap cannot serve both a single busy VC
 and isolation (see the closing remark of the first review in Design review).
@@ -1193,8 +1194,8 @@ standalone credit flits               <= 1%      ``sw_uc5_credit``
 freed slot to credit at the sender    <= 64 + L  ``sw_uc5_credit``
 ====================================  =========  ==========================
 
-A figure that misses its target is printed as ``MISS`` and does not fail the
-test. Data, order, framing, reset and protocol checks fail it. You can change
+A figure that misses its target is printed as ``MISS`` and fails the test, as
+data, order, framing, reset and protocol checks do. You can change
 the number of messages per VC with ``+msgs=N`` and the measured window with
 ``+window=N``.
 

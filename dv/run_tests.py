@@ -195,9 +195,12 @@ def simulate(args, test):
             "-f", test["flist"], "--top", test["top"], "--seed", seed_value,
             "--two-state=random:%s" % seed_value] + test["plusargs"]
     code, seconds, cpu = run(cmd, log, test["timeout"])
-    closing, broken = scan(log, [r"^\S+: (PASS|\d+ checks, 0 errors)\s*$",
-                                 r"%Error|Assertion failed|: FAIL\b"])
-    passed = code == 0 and closing is not None and broken is None
+    # A figure printed against its target that misses it fails the test, as a
+    # failed check does
+    closing, broken, missed = scan(log, [r"^\S+: (PASS|\d+ checks, 0 errors)\s*$",
+                                         r"%Error|Assertion failed|: FAIL\b",
+                                         r"^FIGURE .*: MISS\b"])
+    passed = code == 0 and closing is not None and broken is None and missed is None
     test["cpu"] = cpu
     test["code"] = code
     return passed, seconds, log

@@ -358,7 +358,7 @@ module tb_switch;
     return (den == 0) ? 0.0 : 100.0 * real'(num) / real'(den);
   endfunction
 
-  // Print a figure beside its target; a miss is reported, not failed
+  // Print a figure beside its target; the test runner fails a test on a MISS line
   function automatic void figure_min(string name, longint num, longint den, real target);
     string verdict;
     if (den == 0) verdict = "MISS (nothing measured)";
