@@ -1302,9 +1302,8 @@ and the link carries 7.5 payload slots per cycle. The model self-test
 The window is the 100,000 cycles of use case 4 and opens 4L + 1,000 cycles
 after the sources start. The capacity divided is what the link carried in the
 window, so the share check does not depend on the link's use. Each VC's share
-of the message slots must be within 3 points of its fair share. The deviation
-relative to the fair share is printed beside it, for comparison with the tests
-above, and is not checked. Where the sources offer at least the link's 7.5
+of the message slots must be within 3% of its fair share, relative to that
+share, as in the tests above. Where the sources offer at least the link's 7.5
 slots per cycle, at least 90% of the flit capacity must be used (use case 1).
 The reference assumes that the arbiter's two grants per cycle are enough, so
 the test fails if the drawn sources need more than two messages per cycle at

@@ -342,8 +342,8 @@ module tb_models;
     check(stream_slot_rate(1) == 1.0 && stream_slot_rate(8) == 8.0 && stream_slot_rate(9
           ) == 4.5 && stream_slot_rate(16) == 8.0 && stream_slot_rate(17) == 17.0 / 3.0,
           "stream slot rates of 1, 8, 9, 16 and 17 slots");
-    check(share_within(15.5, 12.5) && !share_within(15.6, 12.5) && share_within(9.5, 12.5
-          ) && !share_within(9.4, 12.5), "share allowance of 3 points");
+    check(share_within(12.87, 12.5) && !share_within(12.88, 12.5) && share_within(12.13, 12.5) &&
+          !share_within(12.12, 12.5), "share allowance of 3% of the share");
     $display("fair shares: %0d cases checked", share_cases);
   endtask
 

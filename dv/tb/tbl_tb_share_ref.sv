@@ -9,7 +9,7 @@ package tbl_tb_share_ref;
   localparam int GRANTS_PER_CYCLE = 2;
 
   // Targets of the requirements
-  localparam real SHARE_ALLOWANCE_POINTS = 3.0;
+  localparam real SHARE_ALLOWANCE_PERCENT = 3.0;
   localparam real LINK_USE_TARGET = 90.0;
   localparam int SHARE_WINDOW_CYCLES = 100000;
 
@@ -87,8 +87,10 @@ package tbl_tb_share_ref;
 
   function automatic bit share_within(real measured_percent, real expected_percent);
     real difference;
+    // Allow 3% of the expected share, relative to it, as the plan reads the target
     difference = measured_percent - expected_percent;
-    return difference <= SHARE_ALLOWANCE_POINTS && difference >= -SHARE_ALLOWANCE_POINTS;
+    return difference <= expected_percent * SHARE_ALLOWANCE_PERCENT / 100.0 &&
+        difference >= -expected_percent * SHARE_ALLOWANCE_PERCENT / 100.0;
   endfunction
 
 endpackage

@@ -149,10 +149,10 @@
       expected_pct = share_percent(expected[k], total);
       verdict = share_within(measured_pct, expected_pct) ? "met" : "MISS";
       $display(
-          "FIGURE %s VC %0d weight %0d, %0d-slot messages: %0.2f%% of message slots (%0d of %0.0f) in %0.0f cycles, expected %0.2f%%, off by %0.2f points, target within %0.0f points: %s (%0.2f%% of its share, not checked)",
+          "FIGURE %s VC %0d weight %0d, %0d-slot messages: %0.2f%% of message slots (%0d of %0.0f) in %0.0f cycles, expected %0.2f%%, off by %0.2f points (%0.2f%% of its share), target within %0.0f%% of its share: %s",
           test_name, vc[k], weight[k], nslots[k], measured_pct, window_slots[0][vc[k]], total,
-          cycles, expected_pct, measured_pct - expected_pct, SHARE_ALLOWANCE_POINTS, verdict,
-          share_percent(measured_pct - expected_pct, expected_pct));
+          cycles, expected_pct, measured_pct - expected_pct,
+          share_percent(measured_pct - expected_pct, expected_pct), SHARE_ALLOWANCE_PERCENT, verdict);
       if (verdict != "met")
         fail($sformatf(
              "VC %0d got %0.2f%% of the slots against a fair share of %0.2f%%",
