@@ -90,22 +90,44 @@ count is an AND-OR of the registers.
 
 Up to two messages are granted per cycle, and both debit the tracker in the
 grant cycle. The candidates are ordered in eight tiers by the signs of their
-class and port deficits. The first grant is the lowest candidate of the first
-tier that has one, and the second is the highest candidate of that tier that
-can take a second grant, unless that is the first grant itself. A second grant
-on one pool needs room for both at their largest size, and a source that can
-take a second grant can also take a first. The tier of each source depends
-only on registered deficit bits, so the arbiter orders every pair of sources
-(lower tier, or same tier and lower index) from them while the credit bits are
-formed. Each grant is then one wide AND-OR of the credit bits against that
-order, and the grant registers gather the source, size, rows, VC and pool
-behind it. The pick lives in ``tbl_tx_arb_pick``.
+class and port deficits, and within a tier round robin from the source after a
+pointer. The first grant is the first candidate in that order. The second is
+the last candidate of the same tier that can take a second grant, unless that
+is the first grant itself. When that tier has no other candidate and the
+aligner holds at most one granted row that it has not fetched, the second grant
+is the first candidate of a later tier instead, so that a source that cannot
+fill the link alone (one grant a cycle, one row a cycle into its queue) leaves
+the rest of the flit to the others, and the best placed of them pays for it
+with its deficit. The lead is that short only when the link is running out of
+slots, so a rider never fills the lead and takes a grant cycle from the source
+it rides beside. A second grant on one pool needs room for both at their
+largest size, and a source that can take a second grant can also take a first.
+The tier of each source depends only on registered deficit bits and the pointer
+is a register, so the arbiter orders every pair of sources from them while the
+credit bits are formed. The pointer moves a cycle late to the first grant of a
+cycle whose source is not in the first tier, and never to a second grant from
+the first grant's tier. The grant registers gather the source, size, rows, VC
+and pool behind each pick. The pick lives in ``tbl_tx_arb_pick``.
 
 Deficits are kept per VC and per port within a request VC. A weight w gives a
 quantum of 16w slots, and a weight of 0 counts as 1. The weights are taken
 into flops first, so a new weight acts a cycle after it is written. A message
 is charged its slots, and a read request its response size (one slot plus its
-response data). Deficits may go negative and are clamped at -256 slots.
+response data). The levels of a group (the VCs, or the ports of one VC) are
+refilled once no backlogged source of the group has a positive level, and a
+refill adds one quantum to each level at or below zero. A source is backlogged
+while it offers a whole message, or while a row of its next message was taken
+in the last cycle or waits in its stage, so a source whose next message is
+still arriving keeps its turn, and one that stops in mid-message lets the
+others go on. At the class level a whole message that its VC's credit has not
+covered since the last cycle does not count, so a VC stalled by its consumer
+cannot hold back the others. The port bits of a source alone on its VC are
+taken as positive, because the port level only orders the ports of one VC.
+Deficits may go negative and are clamped at -4096 slots, one quantum of the
+largest weight, so a source that borrowed beside a positive one repays its
+debt in later rounds. Only a source that keeps borrowing beside one that
+cannot use its share reaches the floor, and the borrowers there share the rest
+equally, whatever their weights.
 
 The aligner fetches up to three granted rows per cycle in grant order, each from
 its own bank. Rows of one source lie in consecutive banks, so only a row of

@@ -20,6 +20,7 @@ module tbl_tx_align #(
     input wire [3:0] gnt_rows,
     input wire [7:0] gnt_last,
     output wire grant_room,
+    output reg lead_short,
 
     // Oldest three rows of each source queue
     input wire [NSRC*BANK_W-1:0] head_bank,
@@ -320,10 +321,20 @@ module tbl_tx_align #(
       (gnt_valid[1] ? {4'd0, gnt_rows[3:2]} : 6'd0);
   wire [5:0] pend_sub = fetch_go ? {4'd0, 1'b0, 1'b1} + {5'd0, b_valid} + {5'd0, c_valid} : 6'd0;
 
+  wire [5:0] pend_rows_d = pend_rows_q + pend_add - pend_sub;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pend_rows_q <= 6'd0;
     else if (flush) pend_rows_q <= 6'd0;
-    else pend_rows_q <= pend_rows_q + pend_add - pend_sub;
+    else pend_rows_q <= pend_rows_d;
+  end
+
+  // Call the lead short at one granted row or less, when the arbiter may fill
+  // the flit from a later tier
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lead_short <= 1'b1;
+    else if (flush) lead_short <= 1'b1;
+    else lead_short <= pend_rows_d <= 6'd1;
   end
 
   // Grant ahead of the fetch by a few rows only. Messages then wait in their

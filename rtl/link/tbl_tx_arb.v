@@ -11,6 +11,7 @@ module tbl_tx_arb #(
     input wire lc_up,
     input wire lc_flush,
     input wire grant_room,
+    input wire lead_short,
 
     // Oldest two messages of each source
     input  wire [  NSRC-1:0] desc_head_valid,
@@ -25,6 +26,7 @@ module tbl_tx_arb #(
     input  wire [NSRC*4-1:0] desc_next_last,
     input  wire [  NSRC-1:0] desc_next2_valid,
     input  wire [NSRC*5-1:0] desc_next2_slots,
+    input  wire [  NSRC-1:0] desc_open,
     output wire [  NSRC-1:0] desc_pop,
 
     // Weights, caps and the tracker view
@@ -53,7 +55,7 @@ module tbl_tx_arb #(
   localparam integer NVC = TBL_NUM_VC;
   localparam integer AV_W = 15;
   localparam integer DEF_W = 14;
-  localparam signed [DEF_W-1:0] DEF_FLOOR = -14'sd256;
+  localparam signed [DEF_W-1:0] DEF_FLOOR = -14'sd4096;
   localparam signed [AV_W-1:0] LEVEL_STEP = TBL_MSG_MAX_SLOTS[AV_W-1:0];
   localparam signed [AV_W-1:0] LEVEL_STEP2 = 2 * LEVEL_STEP;
   localparam signed [AV_W-1:0] LEVEL_STEP3 = 3 * LEVEL_STEP;
@@ -101,19 +103,28 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  function automatic vc_repl_tier;
-    input [2:0] tier;
+  // Sources of each VC, and those alone on their VC
+  function automatic [NSRC-1:0] vc_members;
+    input [2:0] vc;
+    integer i;
     begin
-      vc_repl_tier = tier >= 3'd3;
+      for (i = 0; i < NSRC; i = i + 1) vc_members[i] = SRC_VC[3*i+:3] == vc;
     end
   endfunction
 
-  function automatic port_repl_tier;
-    input [2:0] tier;
+  function automatic [NSRC-1:0] lone_sources;
+    input [NSRC*3-1:0] map;
+    integer i, j, n;
     begin
-      port_repl_tier = tier == 3'd1 || tier == 3'd2 || tier == 3'd4 || tier == 3'd5 || tier == 3'd7;
+      for (i = 0; i < NSRC; i = i + 1) begin
+        n = 0;
+        for (j = 0; j < NSRC; j = j + 1) if (map[3*j+:3] == map[3*i+:3]) n = n + 1;
+        lone_sources[i] = n == 1;
+      end
     end
   endfunction
+
+  localparam [NSRC-1:0] LONE = lone_sources(SRC_VC);
 
   reg [9:0] gnt_charge_q;
 
@@ -227,7 +238,8 @@ module tbl_tx_arb #(
   reg sh_ge1_q, sh_ge2_q;
 
   // Keep two sign bits per deficit, positive now and positive after one more
-  // quantum. While a replenish is being applied its result is not yet in the
+  // quantum. The port level only orders the ports of one VC, so a source alone
+  // on its VC takes its port bits as set. While a replenish is being applied its result is not yet in the
   // registers, so the second bit stands in for the first. The positive bit is
   // registered with that stand-in already applied, so the tiers start from flops.
   reg [NVC-1:0] vc_pos_q, vc_rpos_q;
@@ -240,8 +252,8 @@ module tbl_tx_arb #(
     for (ps = 0; ps < NSRC; ps = ps + 1) begin
       vpos[ps]  = vc_pos_q[SRC_VC[3*ps+:3]];
       vrpos[ps] = vc_rpos_q[SRC_VC[3*ps+:3]];
-      ppos[ps]  = port_pos_q[ps];
-      prpos[ps] = port_rpos_q[ps];
+      ppos[ps]  = port_pos_q[ps] | LONE[ps];
+      prpos[ps] = port_rpos_q[ps] | LONE[ps];
     end
   end
 
@@ -299,7 +311,8 @@ module tbl_tx_arb #(
 
   // Find the picks
   wire [NSRC-1:0] pick1, pick2;
-  wire [2:0] tier1;
+  wire top1, later2;
+  reg [NSRC-1:0] after_q;
   wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
   wire s_sh1, s_sh2, s_any2;
   wire [MSG_W-1:0] msg1, msg2;
@@ -310,29 +323,32 @@ module tbl_tx_arb #(
       .NVC   (NVC),
       .MSG_W (MSG_W)
   ) u_pick (
-      .ok1      (ok1),
-      .res1     (res1),
-      .ok2      (ok2),
-      .res2     (res2),
-      .vpos     (vpos),
-      .vrpos    (vrpos),
-      .ppos     (ppos),
-      .prpos    (prpos),
-      .offer_msg(offer_msg),
-      .pick1    (pick1),
-      .pick2    (pick2),
-      .tier1    (tier1),
-      .f_vc1    (f_vc1),
-      .f_vc2    (f_vc2),
-      .s_res1   (s_res1),
-      .s_res2   (s_res2),
-      .s_cap1   (s_cap1),
-      .s_cap2   (s_cap2),
-      .s_sh1    (s_sh1),
-      .s_sh2    (s_sh2),
-      .s_any2   (s_any2),
-      .msg1     (msg1),
-      .msg2     (msg2)
+      .ok1       (ok1),
+      .res1      (res1),
+      .ok2       (ok2),
+      .res2      (res2),
+      .vpos      (vpos),
+      .vrpos     (vrpos),
+      .ppos      (ppos),
+      .prpos     (prpos),
+      .offer_msg (offer_msg),
+      .after     (after_q),
+      .lead_short(lead_short),
+      .pick1     (pick1),
+      .pick2     (pick2),
+      .top1      (top1),
+      .later2    (later2),
+      .f_vc1     (f_vc1),
+      .f_vc2     (f_vc2),
+      .s_res1    (s_res1),
+      .s_res2    (s_res2),
+      .s_cap1    (s_cap1),
+      .s_cap2    (s_cap2),
+      .s_sh1     (s_sh1),
+      .s_sh2     (s_sh2),
+      .s_any2    (s_any2),
+      .msg1      (msg1),
+      .msg2      (msg2)
   );
 
   // Grant only while the link is up and the aligner has room. The last tier
@@ -348,12 +364,49 @@ module tbl_tx_arb #(
   wire pool1 = s_sh1;
   wire pool2 = s_sh2;
 
-  // Replenish a level when a pick had to reach below its positive tiers; skip
-  // the cycle after a replenish because the positive bits lag by one cycle
-  wire repl_vc_d = ~gnt_repl_vc_q & grant1 & vc_repl_tier(tier1);
-  wire repl_port = port_repl_tier(tier1);
-  wire [NVC-1:0] repl_port_d = ~gnt_repl_port_q &
-      (({NVC{grant1 & repl_port}} & f_vc1) | ({NVC{grant2 & repl_port}} & f_vc2));
+  // Refill the levels of a group (all VCs, or the ports of one VC) once no
+  // backlogged source of the group has a positive level. A source is backlogged
+  // while it offers a whole message or is writing one, so a positive source
+  // whose next message is still arriving keeps its turn. At the VC level a
+  // whole message that its credit has not covered since the last cycle does not
+  // count, so a VC stalled by its consumer cannot hold the others back. Skip the
+  // cycle after a refill because the positive bits lag by one cycle.
+  reg [NSRC-1:0] offer_seen_q;
+  wire [NSRC-1:0] backlog = stay_valid | desc_open;
+  wire [NSRC-1:0] vc_backlog = ok1 | (stay_valid & ~offer_seen_q) | desc_open;
+  wire refill_on = lc_up & ~lc_flush;
+  wire repl_vc_d = refill_on & ~gnt_repl_vc_q & (|vc_backlog) & ~|(vc_backlog & vpos);
+  reg [NVC-1:0] repl_port_d;
+  integer rg;
+  always @(*) begin
+    for (rg = 0; rg < NVC; rg = rg + 1)
+    repl_port_d[rg] = refill_on & ~gnt_repl_port_q[rg] &
+        (|(backlog & vc_members(rg[2:0]))) & ~|(backlog & vc_members(rg[2:0]) & ppos);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_seen_q <= {NSRC{1'b0}};
+    else if (lc_flush) offer_seen_q <= {NSRC{1'b0}};
+    else offer_seen_q <= stay_valid;
+  end
+
+  // Move the round-robin pointer to the first grant of a cycle outside tier 0,
+  // but never to a second grant from the first one's tier. It moves a cycle
+  // late, from the registered picks, to keep the prefix off the pick path.
+  reg top1_q, later2_q;
+  wire [NSRC-1:0] turn_src = (|pick1_q & ~top1_q) ? pick1_q : (later2_q ? pick2_q : {NSRC{1'b0}});
+  reg [NSRC-1:0] after_d;
+  integer ad;
+  always @(*) begin
+    after_d[0] = 1'b0;
+    for (ad = 1; ad < NSRC; ad = ad + 1) after_d[ad] = after_d[ad-1] | turn_src[ad-1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_q <= {NSRC{1'b0}};
+    else if (lc_flush) after_q <= {NSRC{1'b0}};
+    else if (|turn_src) after_q <= after_d;
+  end
 
   wire [SRC_W-1:0] src1 = msg1[16+:SRC_W];
   wire [SRC_W-1:0] src2 = msg2[16+:SRC_W];
@@ -392,6 +445,8 @@ module tbl_tx_arb #(
       gnt_repl_port_q <= {NVC{1'b0}};
       pick1_q <= {NSRC{1'b0}};
       pick2_q <= {NSRC{1'b0}};
+      top1_q <= 1'b0;
+      later2_q <= 1'b0;
       res_ge1_q <= {NVC{1'b0}};
       res_ge2_q <= {NVC{1'b0}};
       cap_ge1_q <= {NVC{1'b0}};
@@ -418,6 +473,8 @@ module tbl_tx_arb #(
       // A pick is empty when its grant is not made, so only the enable gates it
       pick1_q <= enable ? pick1 : {NSRC{1'b0}};
       pick2_q <= enable ? pick2 : {NSRC{1'b0}};
+      top1_q <= top1;
+      later2_q <= enable & later2;
       res_ge1_q <= {NVC{enable}} & (s_res1 | s_res2);
       res_ge2_q <= {NVC{enable}} & s_res1 & s_res2;
       cap_ge1_q <= {NVC{enable}} & (s_cap1 | s_cap2);
@@ -465,9 +522,10 @@ module tbl_tx_arb #(
   end
 
   // Next deficit of one level, formed with the refill and the look-ahead sum in
-  // parallel. Both levels clamp at a floor because a level that runs alone with
-  // messages longer than its quantum would otherwise build up a debt without bound
-  // and then be starved once other traffic returns.
+  // parallel. Both levels clamp at a floor of one largest quantum. A source that
+  // borrowed beside a positive one repays its debt in later rounds, and only one
+  // that keeps borrowing beside a source that cannot use its share has the rest
+  // forgiven.
   function automatic [DEF_W+1:0] deficit_next;
     input signed [DEF_W-1:0] deficit;
     input [5:0] charge;

@@ -17,10 +17,15 @@ module tbl_tx_arb_pick #(
     input wire [NSRC-1:0] prpos,
     input wire [MSG_W*NSRC-1:0] offer_msg,
 
+    // Round-robin start and a short grant lead
+    input wire [NSRC-1:0] after,
+    input wire lead_short,
+
     // Picks and what they draw on
     output reg [NSRC-1:0] pick1,
     output reg [NSRC-1:0] pick2,
-    output reg [2:0] tier1,
+    output reg top1,
+    output reg later2,
     output reg [NVC-1:0] f_vc1,
     output reg [NVC-1:0] f_vc2,
     output reg [NVC-1:0] s_res1,
@@ -72,48 +77,62 @@ module tbl_tx_arb_pick #(
     end
   endgenerate
 
-  // Order every pair of sources by tier and index from the deficit bits, which
-  // are ready early, so that each pick is one wide AND-OR behind the credit bits.
-  // Column s of a matrix holds the sources that come before source s: in a
-  // lower tier, in the same tier at a lower index, or in the same tier at a
-  // higher index.
+  // Order every pair of sources by tier, and within a tier round robin from
+  // the first source after the pointer, from registered bits only, so that each
+  // pick is a wide AND-OR behind the credit bits. Row s of ahead holds the
+  // sources that come before source s, and row s of same_after those of its
+  // tier that come after it.
   reg [2:0] tier[0:NSRC-1];
   reg [NSRC-1:0] lower_tier[0:NSRC-1];
-  reg [NSRC-1:0] same_below[0:NSRC-1];
-  reg [NSRC-1:0] same_above[0:NSRC-1];
+  reg [NSRC-1:0] ahead[0:NSRC-1];
+  reg [NSRC-1:0] same_before[0:NSRC-1];
+  reg [NSRC-1:0] same_after[0:NSRC-1];
+  reg [NSRC-1:0] top;
+  reg same, turn_before;
   integer ta, tb;
   always @(*) begin
-    for (ta = 0; ta < NSRC; ta = ta + 1)
-    tier[ta] = tier_of(vpos[ta], vrpos[ta], ppos[ta], prpos[ta]);
+    for (ta = 0; ta < NSRC; ta = ta + 1) begin
+      tier[ta] = tier_of(vpos[ta], vrpos[ta], ppos[ta], prpos[ta]);
+      top[ta]  = vpos[ta] & ppos[ta];
+    end
     for (tb = 0; tb < NSRC; tb = tb + 1) begin
       for (ta = 0; ta < NSRC; ta = ta + 1) begin
+        same = tier[ta] == tier[tb];
+        turn_before = (after[ta] & ~after[tb]) | ((after[ta] == after[tb]) & (ta < tb));
         lower_tier[tb][ta] = tier[ta] < tier[tb];
-        same_below[tb][ta] = (tier[ta] == tier[tb]) && (ta < tb);
-        same_above[tb][ta] = (tier[ta] == tier[tb]) && (ta > tb);
+        ahead[tb][ta] = lower_tier[tb][ta] | (same & turn_before);
+        same_before[tb][ta] = same & turn_before;
+        same_after[tb][ta] = same & (ta != tb) & ~turn_before;
       end
     end
   end
 
-  // The first grant is the lowest candidate of the first tier that has one.
-  // The second grant must come from the same tier, or a source without deficit
-  // would ride along whenever a single source is left with one, and its debt
-  // would grow without bound. It is the highest candidate of that tier for a
-  // second grant, unless that is the first grant itself. A source that can take
-  // a second grant can take a first (ok2 implies ok1), so every candidate for a
-  // second grant in the first grant's tier lies in that tier's first-grant set.
+  // The first grant is the first candidate in that order. The second comes from
+  // the same tier where it can, as its last candidate, so that both picks are one
+  // AND-OR deep. A source without deficit would otherwise ride along whenever a
+  // single source is left with one, and its debt would grow without bound. Only
+  // while the lead is short may it come from a later tier, as the first such
+  // candidate, so that a source that cannot fill the link alone leaves no slots
+  // empty and the best placed borrower pays for them. A source that can take a
+  // second grant can take a first (ok2 implies ok1).
+  reg [NSRC-1:0] same2, later, late_ok;
   integer ks;
   always @(*) begin
     for (ks = 0; ks < NSRC; ks = ks + 1) begin
-      pick1[ks] = ok1[ks] & ~|(ok1 & (lower_tier[ks] | same_below[ks]));
-      pick2[ks] = ok2[ks] & ~|(ok1 & lower_tier[ks]) & ~|(ok2 & same_above[ks]) &
-          |(ok1 & same_below[ks]);
+      pick1[ks] = ok1[ks] & ~|(ok1 & ahead[ks]);
+      later[ks] = |(ok1 & lower_tier[ks]);
+      same2[ks] = ok2[ks] & ~later[ks] & ~|(ok2 & same_after[ks]) & |(ok1 & same_before[ks]);
     end
+    late_ok = ok2 & later;
+    for (ks = 0; ks < NSRC; ks = ks + 1)
+    pick2[ks] = (|same2) ? same2[ks] : lead_short & late_ok[ks] & ~|(late_ok & ahead[ks]);
   end
 
   // Gather what the picks draw on
   integer gs, gv;
   always @(*) begin
-    tier1  = 3'd0;
+    top1   = |(pick1 & top);
+    later2 = |(pick2 & later);
     f_vc1  = {NVC{1'b0}};
     f_vc2  = {NVC{1'b0}};
     s_res1 = {NVC{1'b0}};
@@ -126,10 +145,7 @@ module tbl_tx_arb_pick #(
     msg1   = {MSG_W{1'b0}};
     msg2   = {MSG_W{1'b0}};
     for (gs = 0; gs < NSRC; gs = gs + 1) begin
-      if (pick1[gs]) begin
-        tier1 = tier1 | tier[gs];
-        msg1  = msg1 | offer_msg[MSG_W*gs+:MSG_W];
-      end
+      if (pick1[gs]) msg1 = msg1 | offer_msg[MSG_W*gs+:MSG_W];
       if (pick2[gs]) msg2 = msg2 | offer_msg[MSG_W*gs+:MSG_W];
     end
     for (gv = 0; gv < NVC; gv = gv + 1) begin

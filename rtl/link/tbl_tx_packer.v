@@ -103,6 +103,8 @@ module tbl_tx_packer #(
   wire [3:0] gnt_rows;
   wire [7:0] gnt_last;
   wire grant_room;
+  wire lead_short;
+  wire [NSRC-1:0] desc_open;
 
   // Row slot s of source q sits in bank (s + q) mod NB at row q * BANK_ROWS + s / NB,
   // so consecutive rows of a source fall in different banks
@@ -168,7 +170,8 @@ module tbl_tx_packer #(
           .desc_next_rows  (desc_next_rows[2*gs+:2]),
           .desc_next_last  (desc_next_last[4*gs+:4]),
           .desc_next2_valid(desc_next2_valid[gs]),
-          .desc_next2_slots(desc_next2_slots[5*gs+:5])
+          .desc_next2_slots(desc_next2_slots[5*gs+:5]),
+          .desc_open       (desc_open[gs])
       );
     end
   endgenerate
@@ -215,6 +218,7 @@ module tbl_tx_packer #(
       .lc_up           (lc_up),
       .lc_flush        (lc_flush),
       .grant_room      (grant_room),
+      .lead_short      (lead_short),
       .desc_head_valid (desc_head_valid),
       .desc_head_slots (desc_head_slots),
       .desc_head_charge(desc_head_charge),
@@ -227,6 +231,7 @@ module tbl_tx_packer #(
       .desc_next_last  (desc_next_last),
       .desc_next2_valid(desc_next2_valid),
       .desc_next2_slots(desc_next2_slots),
+      .desc_open       (desc_open),
       .desc_pop        (desc_pop),
       .cfg_vc_weight   (cfg_vc_weight),
       .cfg_port_weight (cfg_port_weight),
@@ -267,6 +272,7 @@ module tbl_tx_packer #(
       .gnt_rows     (gnt_rows),
       .gnt_last     (gnt_last),
       .grant_room   (grant_room),
+      .lead_short   (lead_short),
       .head_bank    (head_bank),
       .head_addr    (head_addr),
       .head_kinds   (head_kinds),

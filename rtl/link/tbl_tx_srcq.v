@@ -45,7 +45,8 @@ module tbl_tx_srcq #(
     output wire [1:0] desc_next_rows,
     output wire [3:0] desc_next_last,
     output wire desc_next2_valid,
-    output wire [4:0] desc_next2_slots
+    output wire [4:0] desc_next2_slots,
+    output wire desc_open
 );
 
   // The shared definitions hold many constants this unit does not use
@@ -362,5 +363,15 @@ module tbl_tx_srcq #(
   assign desc_next_last = desc_next[15:12];
   assign desc_next2_valid = desc_count_q > 2;
   assign desc_next2_slots = desc_next2;
+
+  // Flag a message on its way in, a row taken in the last cycle or one staged.
+  // A source that stops in mid-message drops the flag a cycle later.
+  reg took_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) took_q <= 1'b0;
+    else took_q <= wr_fire;
+  end
+
+  assign desc_open = took_q | (st_count_q != 2'd0);
 
 endmodule
