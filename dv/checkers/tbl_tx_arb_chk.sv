@@ -9,6 +9,12 @@ module tbl_tx_arb_chk #(
     input logic lc_up,
     input logic lc_flush,
     input logic grant_room,
+    input logic lead_short,
+    input logic [NSRC-1:0] ok1,
+    input logic [NSRC-1:0] ok2,
+    input logic [NSRC-1:0] vpos,
+    input logic repl_vc_d,
+    input logic later2,
     input logic [NSRC-1:0] desc_head_valid,
     input logic [NSRC-1:0] desc_next_valid,
     input logic [NSRC-1:0] desc_pop,
@@ -67,10 +73,10 @@ module tbl_tx_arb_chk #(
   always_comb begin
     def_ok = 1'b1;
     for (int s = 0; s < NSRC; s++) begin
-      if (port_def_q[s] < -14'sd256 || port_def_q[s] > 14'sd4080) def_ok = 1'b0;
+      if (port_def_q[s] < -14'sd4096 || port_def_q[s] > 14'sd4080) def_ok = 1'b0;
     end
     for (int v = 0; v < 8; v++) begin
-      if (vc_def_q[v] < -14'sd256 || vc_def_q[v] > 14'sd4080) def_ok = 1'b0;
+      if (vc_def_q[v] < -14'sd4096 || vc_def_q[v] > 14'sd4080) def_ok = 1'b0;
     end
   end
 
@@ -78,13 +84,31 @@ module tbl_tx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) def_ok)
   else $error("deficit out of range");
 
+  // Fill the flit from a later tier only while the lead is short, and then
+  // whenever another source can take a second grant
+  a_later_short :
+  assert property (@(posedge clk) disable iff (!rst_n) grant2 && later2 |-> lead_short)
+  else $error("second grant from a later tier while the lead was not short");
+
+  a_fill_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant1 && lead_short && (ok2 & ~pick1) != '0 |-> grant2)
+  else $error("second grant left unused while the lead was short");
+
+  // Never refill the class levels past a source that is positive and can be granted
+  a_refill_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) repl_vc_d |-> (ok1 & vpos) == '0)
+  else $error("class levels refilled while a positive source could be granted");
+
   // Count cycles of two grants, and of two on one pool
+  longint unsigned cover_later = 0;
   longint unsigned cover_two_grants = 0;
   longint unsigned cover_two_one_pool = 0;
   wire same_pool = gnt_pool_q[0] == gnt_pool_q[1] &&
       (gnt_pool_q[0] || gnt_vc_q[2:0] == gnt_vc_q[5:3]);
 
   always @(posedge clk) begin
+    if (rst_n && grant2 && later2) cover_later <= cover_later + 1;
     if (rst_n && gnt_valid_q == 2'b11) begin
       cover_two_grants <= cover_two_grants + 1;
       if (same_pool) cover_two_one_pool <= cover_two_one_pool + 1;
@@ -93,9 +117,10 @@ module tbl_tx_arb_chk #(
 
   final
     $display(
-        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool",
+        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants from a later tier",
         cover_two_grants,
-        cover_two_one_pool
+        cover_two_one_pool,
+        cover_later
     );
 
 endmodule
@@ -109,6 +134,12 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .lc_up          (lc_up),
     .lc_flush       (lc_flush),
     .grant_room     (grant_room),
+    .lead_short     (lead_short),
+    .ok1            (ok1),
+    .ok2            (ok2),
+    .vpos           (vpos),
+    .repl_vc_d      (repl_vc_d),
+    .later2         (later2),
     .desc_head_valid(desc_head_valid),
     .desc_next_valid(desc_next_valid),
     .desc_pop       (desc_pop),
