@@ -276,7 +276,13 @@ module tb_tx_packer;
   int ret_pool_q[$];
   int ret_cnt_q[$];
 
-  // Source drivers
+  // Statistics switch and the slots each source put into its queue
+  bit stat_on = 1'b0;
+  int stat_src_taken[NSRC];
+
+  // Source drivers. A source marked stop_mid halts after the first row of its
+  // next message until the mark is cleared.
+  bit stop_mid[NSRC];
   tb_msg drv_msg[NSRC];
   int drv_row[NSRC];
   int accepted_msgs = 0;
@@ -309,7 +315,8 @@ module tb_tx_packer;
       end
       if (src_valid[s] && !taken) continue;
       if (drv_msg[s] != null) begin
-        if (rnd(100) < valid_pct) present_row(s);
+        if (stop_mid[s] && drv_row[s] > 0) src_valid[s] <= 1'b0;
+        else if (rnd(100) < valid_pct) present_row(s);
         else src_valid[s] <= 1'b0;
       end else if (gen_on[s] && rnd(100) < valid_pct) begin
         drv_msg[s] = new_msg(s);
@@ -403,7 +410,6 @@ module tb_tx_packer;
   tb_msg mon_msg;
   int mon_pos = 0;
   int mon_pool = 0;
-  bit stat_on = 1'b0;
   int stat_flits = 0;
   int stat_flits3 = 0;
   int gap_flits = 0;
@@ -412,7 +418,6 @@ module tb_tx_packer;
   int stat_slots = 0;
   int stat_ready = 0;
   int stat_src_slots[NSRC];
-  int stat_src_taken[NSRC];
   int delivered_msgs = 0;
   int partial_flits = 0;
   int stat_lat_min = 0;
@@ -608,7 +613,11 @@ module tb_tx_packer;
   // Stop the sources and wait until every accepted message has left
   task automatic drain(input string name);
     int waited = 0;
-    for (int s = 0; s < NSRC; s++) gen_on[s] = 1'b0;
+    for (int s = 0; s < NSRC; s++) begin
+      gen_on[s]   = 1'b0;
+      stop_mid[s] = 1'b0;
+    end
+    for (int v = 0; v < NVC; v++) ret_held[v] = 1'b0;
     lc_up_toggle = 1'b0;
     while (!model_empty() && waited < DRAIN_CYCLES) begin
       @(posedge clk);
@@ -768,8 +777,13 @@ module tb_tx_packer;
           set_case("weights 128:1:1, 5-slot", 4, 3, 0, 1, 2, 0, 128, 1, 1, 0, 1'b0, 2000, 20000);
           case_capped = 1'b1;
         end
-        default: begin
+        10: begin
           set_case("weights 200:1:1:1", 9, 4, 0, 1, 2, 3, 200, 1, 1, 1, 1'b0, 2000, 20000);
+          case_capped = 1'b1;
+        end
+        11: set_case("weights 3:2, 16-slot", 15, 2, 0, 1, 0, 0, 3, 2, 0, 0, 1'b0, 2000, 20000);
+        default: begin
+          set_case("weights 128:1:2, 5-slot", 4, 3, 0, 1, 2, 0, 128, 1, 2, 0, 1'b0, 2000, 20000);
           case_capped = 1'b1;
         end
       endcase
@@ -818,7 +832,7 @@ module tb_tx_packer;
     ready_pct = 100;
     lc_up_toggle = 1'b0;
     weight_toggle = 1'b0;
-    for (int c = 0; c < (SWITCH_BUILD ? 11 : 6); c++) begin
+    for (int c = 0; c < (SWITCH_BUILD ? 13 : 6); c++) begin
       pick_case(c);
       on = apply_case_weights();
       $display("tb_tx_packer: %s: VC weights %h, port weights %h, %0d-slot messages", case_name,
@@ -829,8 +843,51 @@ module tb_tx_packer;
       if (case_capped) check_capped(case_name, case_count, case_window);
       else check_weighted(case_name, case_count);
     end
+    if (SWITCH_BUILD) begin
+      run_stalled_vc("VC 2 credit held", 1'b0);
+      run_stalled_vc("VC 2 stopped in mid-message", 1'b1);
+    end
     vc_weight   = {8{8'd1}};
     port_weight = {4{8'd1}};
+  endtask
+
+  // VCs 0 to 3 at weights 1, 2, 1 and 4 with 16-slot messages, VC 2 stalled for
+  // the whole window, either by its consumer (credit returns held, cap 200) or by
+  // its source stopping after the first row of a message. VCs 0, 1 and 3 must
+  // share what they carry as 1:2:4, and the link must stay at least 90% used.
+  task automatic run_stalled_vc(input string name, input bit mid_message);
+    int total = 0;
+    int weights[3] = '{1, 2, 4};
+    int srcs[3] = '{0, 1, 3};
+    real share, want;
+    set_case(name, 15, 3, 0, 1, 3, 0, 1, 2, 4, 0, 1'b0, 2000, 20000);
+    vc_weight   = {{4{8'd1}}, 8'd4, 8'd1, 8'd2, 8'd1};
+    port_weight = {4{8'd1}};
+    $display("tb_tx_packer: %s: VC weights %h, 16-slot messages", name, vc_weight);
+    fixed_len = 15;
+    if (mid_message) stop_mid[2] = 1'b1;
+    else begin
+      ret_held[2] = 1'b1;
+      cfg_vc_cap[13*2+:13] <= 13'd200;
+    end
+    set_traffic(MIX_FIXED, NSRC'('hF));
+    run_phase(name, case_warm, case_window);
+    cfg_vc_cap[13*2+:13] <= 13'd7552;
+    for (int i = 0; i < 3; i++) total += stat_src_slots[srcs[i]];
+    for (int i = 0; i < 3; i++) begin
+      share = percent(stat_src_slots[srcs[i]], total);
+      want  = 100.0 * weights[i] / 7.0;
+      $display("tb_tx_packer: %s source %0d weight %0d: %0d slots, %0.2f%% of the others (%0.2f%%)",
+               name, srcs[i], weights[i], stat_src_slots[srcs[i]], share, want);
+      check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
+            "%s: source %0d share %0.2f%% is not within 3%% of %0.2f%%", name, srcs[i], share, want
+            ));
+    end
+    $display("tb_tx_packer: %s: VC 2 got %0d slots; %0d payload slots in %0d link slots (%0.2f%%)",
+             name, stat_src_slots[2], stat_slots, 15 * stat_ready, percent(stat_slots,
+                                                                           15 * stat_ready));
+    check(percent(stat_slots, 15 * stat_ready) >= 90.0, $sformatf(
+          "%s: %0.2f%% of the link used, under 90%%", name, percent(stat_slots, 15 * stat_ready)));
   endtask
 
   // The first source of a capped case carries less than its weight share, because
