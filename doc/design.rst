@@ -1051,8 +1051,9 @@ cases:
 - In the switch build a staged row waits while the fetch reads its bank or
   another source wins the bank. The stage can never drain faster than it
   fills, so a VC that stalls once stays behind, and while its stage is full
-  the VC loses its turn. Under weights 1:1:2:4 the shares are then 14.70,
-  14.95, 29.69 and 40.65% (``sw_uc4_weights``).
+  the VC loses its turn. Under weights 1:1:2:4 the shares are then 21.33,
+  18.87, 20.11 and 39.68% (``sw_uc4_weights``), because the VCs beside it
+  borrow down to the deficit floor and share the rest equally.
 
 The change lets a source queue take two rows per cycle and lets the row store
 drain two staged rows of one source per cycle:

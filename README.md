@@ -132,7 +132,7 @@ link.
 | the same at L = 400 (`sw_uc1_l400`) | >= 90% | 96.45 / 96.07% |
 | payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 71.54 / 71.36% |
 | request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.64 to 102.64% |
-| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 14.70, 14.95, 29.69, 40.65% |
+| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 21.33, 18.87, 20.11, 39.68% |
 | standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.23%, 249 cycles |
 | VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 24.98 to 25.01% |
 | VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 41.12, 22.18, 24.00, 12.71% |
@@ -218,9 +218,13 @@ them without failing.
   fixed. Their drafts were reviewed (cases D1 to D3 of the design review) and
   changed, but not built. Behind a switch several peers can together fill one
   port's read list (Q6), which `doc/interface.rst` states as a limit.
-- Switch build: the weighted shares over 100,000 cycles are 14.70, 14.95,
-  29.69 and 40.65% against 1:1:2:4 (`sw_uc4_weights`), because the weight-4
-  VC's source queue stage is full in about 30% of cycles.
+- Switch build: the weighted shares over 100,000 cycles are 21.33, 18.87,
+  20.11 and 39.68% against 1:1:2:4 (`sw_uc4_weights`), because the weight-4
+  VC's source queue stage is often full, so it cannot take its share, and the
+  VCs that borrow beside it end at the deficit floor, where they share the
+  rest equally whatever their weights. The same two causes keep 3:2 and
+  100:200:50:25 with 10-slot messages from their shares (`sw_weight_3_2`,
+  `sw_weight_100_200_50_25`).
 - Timing at 450 MHz is missed before layout by 168.1 ps in both builds. In
   the endpoint the failing units are the receive buffer's row-write queue
   (-168.1 ps, deepened from 8 to 16 entries so that an open message's held
