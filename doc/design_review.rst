@@ -17,7 +17,9 @@ of three packer changes, which worked cases in the packer's unit testbench as
 well. The tenth holds the review of a new refill rule for the transmit arbiter
 and of whole-message framing in the receive path, worked from the documents
 and the drafted changes, with the arbiter's cases also run in a cycle model of
-the drafted rule. Each says for each case whether the design has been changed.
+the drafted rule. The eleventh holds the review of a second arbiter rule, whose
+cases were run in the packer's unit testbench on a build of the drafted rule.
+Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -785,3 +787,111 @@ only. The receive framing change was built with the fixes given in the table.
        endpoint's worst unit before layout (-168.1 ps, 779 failing
        endpoints, against -50.2 ps before the change), listed in the README's
        known issues
+
+Review of the second arbiter rule
+---------------------------------
+
+The reviewed rule refills a group of deficits (all VCs, or the ports of one VC)
+when a source of the group is backlogged and no backlogged source of the group
+has a positive level. A source is backlogged while it offers a whole message or
+is writing one. The floor is -4,096 slots, sources of one tier are ordered
+round robin, and while the aligner holds at most one granted row that it has
+not fetched, the second grant may come from a later tier. The cases below were
+run in the packer's unit testbench, in both configurations, on a build of the
+rule made from its description, with streams kept full, the link taking a flit
+every second cycle and credits returned after 20 to 40 cycles. That build is
+not the design's RTL and is not kept in the repository. The existing phases of
+the unit test and its weight cases of the endpoint pass on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Switch build, 10-slot messages, one VC at weight 255 beside VCs at
+       weight 1. A 10-slot stream alone carries two thirds of the link, but
+       beside other streams the weight-255 VC gets 50.0 to 55.6% under every
+       rule tried, because its two-row stage is full in about one cycle of
+       four while the fetch reads its bank. Weights 3:2 (the weight-3 VC needs
+       0.9 rows a cycle) and 100:200:50:25 (0.8 rows a cycle for VC 1) with
+       10-slot messages therefore stay at 50:50 and at about 50% for VC 1,
+       while 3:2 with 16-slot or 5-slot messages gives 60:40.
+     - high
+     - None in the arbiter. The two-row source queue among the proposed
+       changes of the design page removes the limit.
+     - ``sw_weight_3_2``, ``sw_weight_100_200_50_25`` and
+       ``tx_packer_switch_weights``, known failures with this cause, and a
+       3:2 case with 16-slot messages, to be written
+   * - V2
+     - Switch build, VC weights 1, 2, 1 and 4, 16-slot messages, and the
+       consumer of VC 2 stalls. VC 2 has a whole message, so it counts as
+       backlogged, and after the next refill its level is positive. No VC
+       refill happens from then on, the other VCs sink to the floor and share
+       33.33% each where 1:2:4 gives 14.29, 28.57 and 57.14%. With equal
+       weights and VC 2 stalled half of the time, the others get 25.5% against
+       29% today.
+     - high
+     - At the VC level, a source whose own VC's credit has not covered its
+       whole message for more than a cycle does not count as backlogged. At
+       the port level every port of a VC sees the same pools, and the rule
+       stays as drafted. With this fix the build gives 14.34, 28.66 and
+       57.00%, and 28.99 to 29.00% beside the VC stalled half of the time.
+     - to be written: a ``tx_packer_switch_weights`` case with VC 2's credit
+       held for the whole window, the other VCs within 3% of their weight
+       ratio
+   * - V3
+     - As V2, but the source of VC 2 stops after the first row of a message.
+       A message being written counts as backlogged for as long as it stays
+       unfinished, so the refill stops for good and the other VCs share
+       33.2 to 33.5% each.
+     - high
+     - A message being written counts only while its rows arrive, for
+       example while a row was taken in the last two cycles. The build then
+       gives 14.28, 28.54 and 57.10%.
+     - to be written: a ``tx_packer_switch_weights`` case with one source
+       stopped in mid-message
+   * - V4
+     - Switch build, weights 200:1:1:1 with 10-slot messages. If the round-robin
+       pointer moves to the last grant of a cycle, the same-tier second grant,
+       which is the last candidate in the rotated order, is the pointer's own
+       source, so the pointer never moves and the middle weight-1 VC gets
+       nothing. If it moves to the first grant outside tier 0, weights 128:1:1
+       with 5-slot messages give the two weight-1 VCs 58.33 and 41.67% of the
+       rest, because the port bits of a source alone on its VC move it between
+       tiers 6 and 7.
+     - high
+     - Move the pointer to the first grant of the cycle outside tier 0, and
+       take the port bits of a source alone on its VC as positive. The build
+       then gives 50.03 and 49.97%, and 33.40, 33.22 and 33.38%.
+     - ``tx_packer_switch_weights`` (cases 128:1:1 and 200:1:1:1)
+   * - V5
+     - Switch build, weights 128:1:2 with 5-slot messages. The weight-128 VC
+       carries its whole stream, and the rest should go 1:2 to the other two,
+       but both borrow far more than their quanta in every round of the
+       weight-128 VC, sit at the floor, and share equally (57.14 and 42.86%, or
+       50.03 and 49.97% with the fix of V4).
+     - medium
+     - Not found. A refill of the levels at or below zero while the lead is
+       short gives 33.34 and 66.66%, but refilled borrowers then turn positive
+       and share tier 0 with the weight-128 VC, which in 128:1:1 falls to half
+       of its stream. The borrowers need an order of their own, apart from the
+       sign bits that make tier 0.
+     - to be written: a ``tx_packer_switch_weights`` case with weights 128:1:2
+       and 5-slot messages, the rest within 3% of 1:2
+   * - V6
+     - The next value of the round-robin pointer depends on the second grant
+       when the first is in tier 0, and a second grant from a later tier is
+       two wide AND-OR levels behind the credit bits, followed by a 20-bit
+       prefix OR into the pointer, which feeds every pair order of the next
+       cycle. No timing figure is given for that cone.
+     - medium
+     - Update the pointer a cycle later from the registered grants, and give
+       the unit's figure for the path through the second grant at the
+       endpoint's and the switch's source maps.
+     - ``make synth`` for the flat figure, and a unit synthesis at both
+       source maps, to be run
