@@ -825,8 +825,8 @@ the unit test and its weight cases of the endpoint pass on it.
      - None in the arbiter. The two-row source queue among the proposed
        changes of the design page removes the limit.
      - ``sw_weight_3_2``, ``sw_weight_100_200_50_25`` and
-       ``tx_packer_switch_weights``, known failures with this cause, and a
-       3:2 case with 16-slot messages, to be written
+       ``tx_packer_switch_weights``, known failures with this cause, and
+       the case "weights 3:2, 16-slot" of ``tx_packer_switch_weights``
    * - V2
      - Switch build, VC weights 1, 2, 1 and 4, 16-slot messages, and the
        consumer of VC 2 stalls. VC 2 has a whole message, so it counts as
@@ -836,14 +836,15 @@ the unit test and its weight cases of the endpoint pass on it.
        weights and VC 2 stalled half of the time, the others get 25.5% against
        29% today.
      - high
-     - At the VC level, a source whose own VC's credit has not covered its
-       whole message for more than a cycle does not count as backlogged. At
-       the port level every port of a VC sees the same pools, and the rule
-       stays as drafted. With this fix the build gives 14.34, 28.66 and
-       57.00%, and 28.99 to 29.00% beside the VC stalled half of the time.
-     - to be written: a ``tx_packer_switch_weights`` case with VC 2's credit
-       held for the whole window, the other VCs within 3% of their weight
-       ratio
+     - At the VC level, a source whose whole message neither its reserved
+       pool nor its own cap has covered for more than a cycle does not count
+       as backlogged. A source held back only by the shared pool's total still
+       counts (see V7). At the port level every port of a VC sees the same
+       pools, and the rule stays as drafted. With this fix the build gives
+       14.34, 28.66 and 57.00%, and 28.99 to 29.00% beside the VC stalled half
+       of the time.
+     - ``tx_packer_switch_weights``, case "VC 2 credit held" (the other
+       VCs within 3% of 1:2:4)
    * - V3
      - As V2, but the source of VC 2 stops after the first row of a message.
        A message being written counts as backlogged for as long as it stays
@@ -853,8 +854,7 @@ the unit test and its weight cases of the endpoint pass on it.
      - A message being written counts only while its rows arrive, for
        example while a row was taken in the last two cycles. The build then
        gives 14.28, 28.54 and 57.10%.
-     - to be written: a ``tx_packer_switch_weights`` case with one source
-       stopped in mid-message
+     - ``tx_packer_switch_weights``, case "VC 2 stopped in mid-message"
    * - V4
      - Switch build, weights 200:1:1:1 with 10-slot messages. If the round-robin
        pointer moves to the last grant of a cycle, the same-tier second grant,
@@ -881,8 +881,21 @@ the unit test and its weight cases of the endpoint pass on it.
        and share tier 0 with the weight-128 VC, which in 128:1:1 falls to half
        of its stream. The borrowers need an order of their own, apart from the
        sign bits that make tier 0.
-     - to be written: a ``tx_packer_switch_weights`` case with weights 128:1:2
-       and 5-slot messages, the rest within 3% of 1:2
+     - ``tx_packer_switch_weights``, case "weights 128:1:2, 5-slot" (known
+       failure)
+   * - V7
+     - The first fix given for V2 dropped every source whose credit did not
+       cover its message. With reserved pools of 0 and a shared pool of 60
+       slots, weights 1, 2 and 4 then give 83.94, 13.80 and 2.26%, against
+       14.28, 28.55 and 57.17% today. The one VC just granted is the only
+       backlogged one and is refilled at once, so all three stay in tier 0,
+       where the pointer does not move and the lowest index wins.
+     - high
+     - Keep a source backlogged while its own cap covers its message, as
+       given under V2. The build then gives 14.25, 28.63 and 57.12%, and the
+       cases of V2 and V3 are unchanged.
+     - to be written: a ``tx_packer_switch_weights`` case with reserved
+       pools of 0 and a shared pool of 60 slots
    * - V6
      - The next value of the round-robin pointer depends on the second grant
        when the first is in tier 0, and a second grant from a later tier is
