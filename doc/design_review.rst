@@ -801,7 +801,10 @@ run in the packer's unit testbench, in both configurations, on a build of the
 rule made from its description, with streams kept full, the link taking a flit
 every second cycle and credits returned after 20 to 40 cycles. That build is
 not the design's RTL and is not kept in the repository. The existing phases of
-the unit test and its weight cases of the endpoint pass on it.
+the unit test and its weight cases of the endpoint pass on it. The rule was
+then built into the design with the fixes of V3, V4 and V6 and the first fix of
+V2, and the same cases were run on the design's RTL. Each row gives the
+design's figures. V1 and V5 are not changed, and V7 was found on that build.
 
 .. list-table::
    :header-rows: 1
@@ -823,7 +826,9 @@ the unit test and its weight cases of the endpoint pass on it.
        while 3:2 with 16-slot or 5-slot messages gives 60:40.
      - high
      - None in the arbiter. The two-row source queue among the proposed
-       changes of the design page removes the limit.
+       changes of the design page removes the limit. Not changed. With the
+       new rule the switch testbench gives 50.00 and 50.00% at 3:2, and 25.31,
+       50.10, 12.72 and 11.87% at 100:200:50:25.
      - ``sw_weight_3_2``, ``sw_weight_100_200_50_25`` and
        ``tx_packer_switch_weights``, known failures with this cause, and
        the case "weights 3:2, 16-slot" of ``tx_packer_switch_weights``
@@ -840,9 +845,9 @@ the unit test and its weight cases of the endpoint pass on it.
        pool nor its own cap has covered for more than a cycle does not count
        as backlogged. A source held back only by the shared pool's total still
        counts (see V7). At the port level every port of a VC sees the same
-       pools, and the rule stays as drafted. With this fix the build gives
-       14.34, 28.66 and 57.00%, and 28.99 to 29.00% beside the VC stalled half
-       of the time.
+       pools, and the rule stays as drafted. The design has the first form
+       of this fix (see V7) and gives 14.34, 28.66 and 57.00%, and 28.97 to
+       28.99% beside the VC stalled half of the time.
      - ``tx_packer_switch_weights``, case "VC 2 credit held" (the other
        VCs within 3% of 1:2:4)
    * - V3
@@ -852,8 +857,9 @@ the unit test and its weight cases of the endpoint pass on it.
        33.2 to 33.5% each.
      - high
      - A message being written counts only while its rows arrive, for
-       example while a row was taken in the last two cycles. The build then
-       gives 14.28, 28.54 and 57.10%.
+       example while a row was taken in the last two cycles. The design counts
+       it while a row was taken in the last cycle or waits in the stage, and
+       gives 14.28, 28.55 and 57.10%.
      - ``tx_packer_switch_weights``, case "VC 2 stopped in mid-message"
    * - V4
      - Switch build, weights 200:1:1:1 with 10-slot messages. If the round-robin
@@ -866,8 +872,8 @@ the unit test and its weight cases of the endpoint pass on it.
        tiers 6 and 7.
      - high
      - Move the pointer to the first grant of the cycle outside tier 0, and
-       take the port bits of a source alone on its VC as positive. The build
-       then gives 50.03 and 49.97%, and 33.40, 33.22 and 33.38%.
+       take the port bits of a source alone on its VC as positive. The design
+       has both and gives 50.17 and 49.83%, and 33.33% each.
      - ``tx_packer_switch_weights`` (cases 128:1:1 and 200:1:1:1)
    * - V5
      - Switch build, weights 128:1:2 with 5-slot messages. The weight-128 VC
@@ -892,8 +898,9 @@ the unit test and its weight cases of the endpoint pass on it.
        where the pointer does not move and the lowest index wins.
      - high
      - Keep a source backlogged while its own cap covers its message, as
-       given under V2. The build then gives 14.25, 28.63 and 57.12%, and the
-       cases of V2 and V3 are unchanged.
+       given under V2. A build with this form gives 14.25, 28.63 and 57.12%,
+       and the cases of V2 and V3 are unchanged. Not yet in the design, which
+       gives 83.94, 13.80 and 2.26%.
      - to be written: a ``tx_packer_switch_weights`` case with reserved
        pools of 0 and a shared pool of 60 slots
    * - V6
@@ -905,6 +912,7 @@ the unit test and its weight cases of the endpoint pass on it.
      - medium
      - Update the pointer a cycle later from the registered grants, and give
        the unit's figure for the path through the second grant at the
-       endpoint's and the switch's source maps.
+       endpoint's and the switch's source maps. The design moves the pointer a
+       cycle late. No figure is given yet.
      - ``make synth`` for the flat figure, and a unit synthesis at both
        source maps, to be run
