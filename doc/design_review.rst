@@ -830,8 +830,8 @@ design's figures. V1 and V5 are not changed, and V7 was found on that build.
        new rule the switch testbench gives 50.00 and 50.00% at 3:2, and 25.31,
        50.10, 12.72 and 11.87% at 100:200:50:25.
      - ``sw_weight_3_2``, ``sw_weight_100_200_50_25`` and
-       ``tx_packer_switch_weights``, known failures with this cause, and
-       the case "weights 3:2, 16-slot" of ``tx_packer_switch_weights``
+       ``tx_packer_switch_weights``, all known failures, and the case
+       "weights 3:2, 16-slot" of ``tx_packer_switch_weights``, which passes
    * - V2
      - Switch build, VC weights 1, 2, 1 and 4, 16-slot messages, and the
        consumer of VC 2 stalls. VC 2 has a whole message, so it counts as
