@@ -880,15 +880,19 @@ design's figures. V1 and V5 are not changed, and V7 was found on that build.
        carries its whole stream, and the rest should go 1:2 to the other two,
        but both borrow far more than their quanta in every round of the
        weight-128 VC, sit at the floor, and share equally (57.14 and 42.86%, or
-       50.03 and 49.97% with the fix of V4).
-     - medium
+       50.03 and 49.97% with the fix of V4). In the switch testbench the
+       same cause gives 21.33, 18.87, 20.11 and 39.68% under weights 1:1:2:4
+       (``sw_uc4_weights``), where the weight-4 VC is held near 40% by V1,
+       against 14.70, 14.95, 29.69 and 40.65% before the new rule.
+     - high
      - Not found. A refill of the levels at or below zero while the lead is
        short gives 33.34 and 66.66%, but refilled borrowers then turn positive
        and share tier 0 with the weight-128 VC, which in 128:1:1 falls to half
        of its stream. The borrowers need an order of their own, apart from the
        sign bits that make tier 0.
      - ``tx_packer_switch_weights``, case "weights 128:1:2, 5-slot" (known
-       failure)
+       failure), and ``sw_uc4_weights``, which prints its shares but does not
+       check them
    * - V7
      - The first fix given for V2 dropped every source whose credit did not
        cover its message. With reserved pools of 0 and a shared pool of 60
