@@ -145,10 +145,10 @@ link.
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 2 waived (M07, M25); the equivalence proof of M26 did not finish within 400 s on this tree |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.8% of lines, 99.9% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -204.2 ps, -220.3 ps |
-| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +12 ps, 0 ps |
-| registers, macros, area with macros, endpoint (`make synth`) | | 347,578, 232, 617,637 um2 |
-| the same, switch port (`make synth`) | | 153,964, 64, 273,404 um2 |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | | 347,560, 232, 617,261 um2 |
+| the same, switch port (`make synth`) | | 153,897, 64, 273,783 um2 |
 | units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 20 of the 21 units laid out (32 listed) |
 
 Every data, order and response check of the top-level tests passes, with and
@@ -232,21 +232,20 @@ them without failing.
   rest equally whatever their weights. The same two causes keep 3:2 and
   100:200:50:25 with 10-slot messages from their shares (`sw_weight_3_2`,
   `sw_weight_100_200_50_25`).
-- Timing at 450 MHz is missed before layout by 204.2 ps (endpoint) and
-  220.3 ps (switch port). In the endpoint the failing units are the
-  response parser (-204.2 ps), the inbound open-burst table (-96.4 ps), the
-  read ready queues (-95.5 ps), the source queues (-89.5 ps), the response
-  row FIFO (-66.9 ps), the receive buffer's row-write queue (-65.9 ps), the
-  write ready queues (-43.7 ps), the arbiter (-16.0 ps) and the inbound
-  fetch stage (-4.0 ps). In the switch port they are the source queues
-  (-220.3 ps), the row-write queue (-122.1 ps), the arbiter (-108.7 ps), the
-  receive buffer (-105.2 ps) and the credit return (-5.1 ps). A unit's
-  figure moves by up to about 300 ps between runs after changes elsewhere
-  (the response parser, unchanged, went from +112.1 to -204.2 ps). The
-  worst receive buffer paths start at the link controller's flush state,
-  which gates the unpacker's outputs and the egress streams' requests. The
-  layout estimates meet the clock with 12 and 0 ps to spare.
-  `syn/README.rst` lists every unit.
+- Timing at 450 MHz is missed before layout by 193.3 ps (endpoint) and
+  231.4 ps (switch port), after two rounds of RTL changes to the failing
+  units. In the endpoint the failing units are the read ready queues' order
+  unit (-193.3 ps), the receive buffer's row-write queue (-157.8 ps), the
+  arbiter (-69.3 ps), the source queues (-57.8 ps), the inbound open-burst
+  table (-24.0 ps) and the inbound fetch stage (-15.3 ps). In the switch port
+  they are the source queues (-231.4 ps), the row-write queue (-193.8 ps)
+  and the receive buffer (-69.6 ps). A unit's figure moves by up to about
+  300 ps between runs after changes elsewhere (the response parser, unchanged,
+  was +112.1 ps in one run and -204.2 ps in the next). The worst receive
+  buffer paths start at the link controller's flush state, which gates the
+  unpacker's outputs and the egress streams' requests. The layout estimates
+  meet the clock with 31 and 0 ps to spare. `syn/README.rst` lists every
+  unit.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
