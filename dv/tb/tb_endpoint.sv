@@ -1077,9 +1077,12 @@ module tb_endpoint;
     end
     for (int d = 0; d < NUM_INST; d++) begin
       $display(
-          "FIGURE %s throughput %0d->%0d: %s of flit payload carried new messages (%0d / %0d slots; %s with replays), target >= %0d%%, reported only",
+          "FIGURE %s throughput %0d->%0d: %s of flit payload carried new messages (%0d / %0d slots; %s with replays), target >= %0d%%: %s",
           label, d, 1 - d, pct(cstat[d].new_slots, 15 * cstat[d].flits), cstat[d].new_slots,
-          15 * cstat[d].flits, pct(cstat[d].msg_slots, 15 * cstat[d].flits), LOSSY_TARGET);
+          15 * cstat[d].flits, pct(cstat[d].msg_slots, 15 * cstat[d].flits), LOSSY_TARGET,
+          (label != "uc2_lossy") ? "reported only" :
+          (cstat[d].flits > 0 && 100 * cstat[d].new_slots >= LOSSY_TARGET * 15 * cstat[d].flits) ?
+          "met" : "MISS");
       $display(
           "FIGURE %s replays %0d->%0d: %0d replays, %0d flits resent, %0d sequence wraps, %0d credit counter wraps, %0d syncs checked, %0d credit flits in or right after a replay",
           label, d, 1 - d, cstat[d].replays, cstat[d].replayed_flits, cstat[d].seq_wraps,
