@@ -121,7 +121,9 @@ in the last cycle or waits in its stage, so a source whose next message is
 still arriving keeps its turn, and one that stops in mid-message lets the
 others go on. At the class level a whole message that its VC's credit has not
 covered since the last cycle does not count, so a VC stalled by its consumer
-cannot hold back the others. The port bits of a source alone on its VC are
+cannot hold back the others, unless its own cap still covers it. A VC that
+waits only for the shared pool's total therefore keeps its turn, and a full
+shared pool does not refill the VC just granted while the others wait. The port bits of a source alone on its VC are
 taken as positive, because the port level only orders the ports of one VC.
 Deficits may go negative and are clamped at -4096 slots, one quantum of the
 largest weight, so a source that borrowed beside a positive one repays its

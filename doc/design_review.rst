@@ -804,7 +804,8 @@ not the design's RTL and is not kept in the repository. The existing phases of
 the unit test and its weight cases of the endpoint pass on it. The rule was
 then built into the design with the fixes of V3, V4 and V6 and the first fix of
 V2, and the same cases were run on the design's RTL. Each row gives the
-design's figures. V1 and V5 are not changed, and V7 was found on that build.
+design's figures. V1 and V5 are not changed. V7 was found on that build and
+is mended by keeping a source whose own cap covers its message backlogged.
 
 .. list-table::
    :header-rows: 1
@@ -902,11 +903,11 @@ design's figures. V1 and V5 are not changed, and V7 was found on that build.
        where the pointer does not move and the lowest index wins.
      - high
      - Keep a source backlogged while its own cap covers its message, as
-       given under V2. A build with this form gives 14.25, 28.63 and 57.12%,
-       and the cases of V2 and V3 are unchanged. Not yet in the design, which
-       gives 83.94, 13.80 and 2.26%.
-     - to be written: a ``tx_packer_switch_weights`` case with reserved
-       pools of 0 and a shared pool of 60 slots
+       given under V2. The design does so now and gives 14.23, 28.73 and
+       57.04% (2.56, 89.99 and 7.46% before), and the cases of V2 and V3 are
+       unchanged.
+     - ``tx_packer_switch_weights``, case "weights 1:2:4, shared pool of 60"
+       (shares only, because the pool holds the link to about 15%)
    * - V6
      - The next value of the round-robin pointer depends on the second grant
        when the first is in tier 0, and a second grant from a later tier is

@@ -261,7 +261,7 @@ module tbl_tx_arb #(
   // the first at its largest size on every pool and cap, so the two picks are
   // made side by side rather than one after the other. The levels are monotone,
   // so the one at the count of grants in flight is an AND-OR of the thermometer.
-  reg [NSRC-1:0] ok1, res1, ok2, res2;
+  reg [NSRC-1:0] ok1, res1, cap1, ok2, res2;
   reg [3:0] lvl_res, lvl_sh, lvl_cap;
   reg r_ge1, r_ge2, c_ge1, c_ge2;
   integer o1;
@@ -275,8 +275,8 @@ module tbl_tx_arb #(
       c_ge1 = cap_ge1_q[SRC_VC[3*o1+:3]];
       c_ge2 = cap_ge2_q[SRC_VC[3*o1+:3]];
       res1[o1] = level_at(lvl_res[2:0], r_ge1, r_ge2);
-      ok1[o1] = res1[o1] |
-          (level_at(lvl_sh[2:0], sh_ge1_q, sh_ge2_q) & level_at(lvl_cap[2:0], c_ge1, c_ge2));
+      cap1[o1] = level_at(lvl_cap[2:0], c_ge1, c_ge2);
+      ok1[o1] = res1[o1] | (level_at(lvl_sh[2:0], sh_ge1_q, sh_ge2_q) & cap1[o1]);
       res2[o1] = level_at(lvl_res[3:1], r_ge1, r_ge2);
       ok2[o1] = res2[o1] |
           (level_at(lvl_sh[3:1], sh_ge1_q, sh_ge2_q) & level_at(lvl_cap[3:1], c_ge1, c_ge2));
@@ -369,11 +369,13 @@ module tbl_tx_arb #(
   // while it offers a whole message or is writing one, so a positive source
   // whose next message is still arriving keeps its turn. At the VC level a
   // whole message that its credit has not covered since the last cycle does not
-  // count, so a VC stalled by its consumer cannot hold the others back. Skip the
+  // count, so a VC stalled by its consumer cannot hold the others back. One that
+  // its own cap still covers counts, so a full shared pool does not refill the
+  // VC just granted while the others wait for the pool. Skip the
   // cycle after a refill because the positive bits lag by one cycle.
   reg [NSRC-1:0] offer_seen_q;
   wire [NSRC-1:0] backlog = stay_valid | desc_open;
-  wire [NSRC-1:0] vc_backlog = ok1 | (stay_valid & ~offer_seen_q) | desc_open;
+  wire [NSRC-1:0] vc_backlog = ok1 | cap1 | (stay_valid & ~offer_seen_q) | desc_open;
   wire refill_on = lc_up & ~lc_flush;
   wire repl_vc_d = refill_on & ~gnt_repl_vc_q & (|vc_backlog) & ~|(vc_backlog & vpos);
   reg [NVC-1:0] repl_port_d;

@@ -555,6 +555,11 @@ module tb_tx_packer;
   // Clear the model after a flush or reset. A flush in the switch build keeps
   // each message whose first rows were taken, and its source goes on with the rest.
   int kept_msgs = 0;
+  function automatic bit any_open_message();
+    for (int s = 0; s < NSRC; s++) if (drv_msg[s] != null && drv_row[s] > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic clear_model(input bit keep_open);
     for (int s = 0; s < NSRC; s++) begin
       exp_q[s].delete();
@@ -690,12 +695,12 @@ module tb_tx_packer;
   endtask
 
   // Shares of a set of saturated sources against their weights, and the link
-  // use, which must reach 90% while they wait. A weight of 0 counts as 1, as the
-  // registers define it.
+  // use, which must reach 90% while they wait unless credit holds them back. A
+  // weight of 0 counts as 1, as the registers define it.
   int case_srcs[4];
   int case_weights[4];
 
-  task automatic check_weighted(input string name, input int count);
+  task automatic check_weighted(input string name, input int count, input bit link_bound = 1'b1);
     int total = 0;
     int weight_sum = 0;
     real share, want;
@@ -720,8 +725,10 @@ module tb_tx_packer;
     end
     $display("tb_tx_packer: %s: %0d payload slots in %0d link slots (%0.2f%%)", name, stat_slots,
              15 * stat_ready, percent(stat_slots, 15 * stat_ready));
-    check(percent(stat_slots, 15 * stat_ready) >= 90.0, $sformatf(
-          "%s: %0.2f%% of the link used, under 90%%", name, percent(stat_slots, 15 * stat_ready)));
+    if (link_bound)
+      check(percent(stat_slots, 15 * stat_ready) >= 90.0, $sformatf(
+            "%s: %0.2f%% of the link used, under 90%%", name, percent(stat_slots, 15 * stat_ready)
+            ));
   endtask
 
   // Weighted cases: sources kept full with one message size, the shares counted
@@ -846,6 +853,19 @@ module tb_tx_packer;
     if (SWITCH_BUILD) begin
       run_stalled_vc("VC 2 credit held", 1'b0);
       run_stalled_vc("VC 2 stopped in mid-message", 1'b1);
+
+      // Share a shared pool of 60 slots, with no reserved pools, by the weights
+      set_pools(0, 60, 7552);
+      set_case("weights 1:2:4, shared pool of 60", 15, 3, 0, 1, 2, 0, 1, 2, 4, 0, 1'b0, 2000,
+               20000);
+      on = apply_case_weights();
+      $display("tb_tx_packer: %s: VC weights %h, %0d-slot messages", case_name, vc_weight,
+               case_data_slots + 1);
+      fixed_len = case_data_slots;
+      set_traffic(MIX_FIXED, on);
+      run_phase(case_name, case_warm, case_window);
+      check_weighted(case_name, case_count, 1'b0);
+      set_pools(64, 7552, 7552);
     end
     vc_weight   = {8{8'd1}};
     port_weight = {4{8'd1}};
@@ -1182,8 +1202,11 @@ module tb_tx_packer;
     for (int i = 0; i < 4; i++) begin
       set_traffic(MIX_RANDOM, {NSRC{1'b1}});
       repeat (rnd_range(50, 400)) @(posedge clk);
-      if (i % 2 == 0) do_flush();
-      else do_reset(rnd_range(1, 4));
+      if (i % 2 == 0) begin
+        // Wait for a source in mid-message, so that a flush meets an open message
+        for (int t = 0; t < 2000 && !any_open_message(); t++) @(posedge clk);
+        do_flush();
+      end else do_reset(rnd_range(1, 4));
       run_phase($sformatf("after %s %0d", (i % 2 == 0) ? "flush" : "reset", i), 0, 1500);
     end
 
