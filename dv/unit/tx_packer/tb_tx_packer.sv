@@ -1203,9 +1203,13 @@ module tb_tx_packer;
       set_traffic(MIX_RANDOM, {NSRC{1'b1}});
       repeat (rnd_range(50, 400)) @(posedge clk);
       if (i % 2 == 0) begin
-        // Wait for a source in mid-message, so that a flush meets an open message
+        // Hold each source after the first row of a message, so that the flush
+        // meets an open one
+        for (int s = 0; s < NSRC; s++) stop_mid[s] = 1'b1;
+        repeat (2) @(posedge clk);
         for (int t = 0; t < 2000 && !any_open_message(); t++) @(posedge clk);
         do_flush();
+        for (int s = 0; s < NSRC; s++) stop_mid[s] = 1'b0;
       end else do_reset(rnd_range(1, 4));
       run_phase($sformatf("after %s %0d", (i % 2 == 0) ? "flush" : "reset", i), 0, 1500);
     end
