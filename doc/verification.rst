@@ -221,12 +221,14 @@ Test                       Scenario
                            at the wrap
 ``lossy_replay_credit``    a replay starting while a standalone credit flit is due.
                            Instance 0 sends 64-byte writes and instance 1 64-byte reads,
-                           ``CREDIT_CFG`` is 0x00010001, and HBM 0 and HBM 1 are held
+                           and ``CREDIT_CFG`` is 0x00010001. HBM 0 and HBM 1 are held
                            in turn for 1,500 cycles. After each release the data flit
                            that follows each of the next eight credit flits is dropped in
-                           both directions. At least one credit flit must leave during a
-                           replay or within four flits after it, and at least one credit
-                           flit must be corrupted
+                           both directions. At least one credit flit must leave during
+                           a replay or within four flits after it, and at least one
+                           credit flit and one sync flit must be corrupted. Each request
+                           to corrupt flits of a type waits for the one before it to
+                           end, because both set the same channel settings
 ``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
                            the initial credit exchange and new traffic
 ``reset_both``             both instances reset at once and 100 cycles apart

@@ -973,11 +973,18 @@ module tb_endpoint;
     join_none
   endtask
 
+  // Set while a call of corrupt_next owns the corruption settings of the channels
+  bit corrupt_busy = 1'b0;
+
   // Corrupt the next flits of the given types on both directions
   task automatic corrupt_next(bit [7:0] types, int count, int limit);
     fork
       begin
         longint deadline;
+
+        // Wait for an earlier call to end, because its clean-up clears the shared settings
+        while (corrupt_busy) @(negedge clk);
+        corrupt_busy = 1'b1;
         deadline = cycle + longint'(limit);
         $display("[cycle %0d] corrupting the next %0d flits of types %b in each direction", cycle,
                  count, types);
@@ -987,10 +994,19 @@ module tb_endpoint;
         end
         while ((ccfg[0].corrupt_run > 0 || ccfg[1].corrupt_run > 0) && cycle < deadline)
         @(negedge clk);
+        if (ccfg[0].corrupt_run > 0 || ccfg[1].corrupt_run > 0)
+          $display(
+              "[cycle %0d] no flit of types %b came within %0d cycles on %0d of the directions",
+              cycle,
+              types,
+              limit,
+              (ccfg[0].corrupt_run > 0) + (ccfg[1].corrupt_run > 0)
+          );
         for (int d = 0; d < NUM_INST; d++) begin
           ccfg[d].corrupt_types = 8'hFF;
           ccfg[d].corrupt_run   = 0;
         end
+        corrupt_busy = 1'b0;
       end
     join_none
   endtask
