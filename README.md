@@ -227,7 +227,8 @@ them without failing.
   port's read list (Q6), which `doc/interface.rst` states as a limit.
 - Timing at 450 MHz is missed before layout by 193.3 ps (endpoint) and
   231.4 ps (switch port), after two rounds of RTL changes to the failing
-  units. In the endpoint the failing units are the read ready queues' order
+  units. The best figure measured, on the tree before the second round, was
+  -168.1 ps in both builds. In the endpoint the failing units are the read ready queues' order
   unit (-193.3 ps), the receive buffer's row-write queue (-157.8 ps), the
   arbiter (-69.3 ps), the source queues (-57.8 ps), the inbound open-burst
   table (-24.0 ps) and the inbound fetch stage (-15.3 ps). In the switch port
