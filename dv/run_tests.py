@@ -199,7 +199,7 @@ def simulate(args, test):
     # failed check does
     closing, broken, missed = scan(log, [r"^\S+: (PASS|\d+ checks, 0 errors)\s*$",
                                          r"%Error|Assertion failed|: FAIL\b",
-                                         r"^FIGURE .*: MISS\b"])
+                                         r"^FIGURE .*:\s*MISS\b"])
     passed = code == 0 and closing is not None and broken is None and missed is None
     test["cpu"] = cpu
     test["code"] = code
