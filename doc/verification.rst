@@ -1359,34 +1359,25 @@ Step           Measured by        Before       After
 =============  =================  ===========  ===========
 lint           ``make lint``      31           31
 elab           ``make elab``      5            5
-test           ``make test``      17,937       10,241
+test           ``make test``      17,937       9,816
 coverage       ``make coverage``  6            6
 formal         ``make formal``    168          168
 mutants        ``make mutants``   1,278        1,278
-total                             19,425       11,729
+total                             19,425       11,304
 =============  =================  ===========  ===========
 
 The steps other than ``make test`` were not changed. ``make lint``,
 ``make elab``, ``make formal`` and ``make mutants`` were each run once, and
 their figures stand for both columns. ``make coverage`` took 6 s of wall time
 before the change, which stands in for both columns. After the change it was
-timed only on the partial run below (3 CPU seconds), where it failed for the
-missing endpoint data.
+not timed again.
 
-The figure of ``make test`` after the change is put together from three
-sources. The one full run on the new test list still compiled the endpoint
-model at ``-Os`` with the cap. At a load of 48 that compile passed the
-runner's wall limit of 3,600 s for a build, after 2,037 CPU seconds and 169 of
-its 177 files, so none of the endpoint's Verilator tests ran. Every other
-build and every other run is from that run. The endpoint model's compile is
-from a separate build of the same generated sources at ``-O1`` with the cap.
-The endpoint testbench's Verilator tests are the figures of the run before the
-change, made on its ``-Os`` model, which ran no faster than the ``-O1`` model
-side by side (see below). Those tests take 5,373 CPU seconds, more than half
-of ``make test``.
+The figure of ``make test`` after the change is that of one run of
+``.ci/run`` on a clean clone at a load below 1 at its start, with 166 test runs
+(1,394 s of wall time on 8 cores).
 
-At the sum of about 11,700 CPU seconds, a 2-core machine needs about
-5,900 s of wall time without scheduling losses, which fits in the two hours.
+At the sum of about 11,300 CPU seconds, a 2-core machine needs about
+5,700 s of wall time without scheduling losses, which fits in the two hours.
 The 9,000 CPU seconds that the run should stay within are not met, and the
 run was not timed on 2 cores. The long Verilator tests of the endpoint
 testbench (the four ``uc3`` tests at about 410 s each, the five ``uc4`` tests

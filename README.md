@@ -84,14 +84,16 @@ synthesizes and times both builds, and `make pnr` lays out each unit alone
 with the parameter values its build gives it (both in `syn/README.rst`). `make model` runs the protocol models with rumur.
 The house tools and their versions are described in `tools/README.rst`.
 
-The endpoint testbench runs each test from an initial block of its own. On 8
-idle cores with an empty compiler cache, `make test` on a clean clone ran 163
-test runs in 2,819 s wall and 17,937 s of CPU (8,873 s building, 9,065 s
-running), `make lint` took 35 s, `make elab` 5 s and `make coverage` 6 s. At
-that CPU time `.ci/run` cannot finish within two hours on 2 cores: the
-largest items are the endpoint testbench's compile (4,182 s of CPU), the
-switch testbench's compile (1,608 s) and `class_stall_isolation` in the house
-simulator (1,296 s). The 2-core time has not been measured.
+The endpoint testbench runs each test from an initial block of its own. The
+Verilator models are compiled at `-O1`, and the house simulator runs every
+unit test and a set of top-level tests (`doc/verification.rst` lists the
+top-level tests it leaves to Verilator, with the reason). On a clean clone on
+8 cores, `make test` ran 166 test runs in 1,394 s wall and 9,816 s of CPU
+(`.ci/run`), `make lint` took 19 s and `make elab` 3 s. With `make formal`
+(about 170 s of CPU) and `make mutants` (about 1,300 s of CPU, both measured
+once on 8 cores) the six steps need about 11,300 s of CPU, which gives an
+estimate of about 5,700 s on a 2-core machine against CI's two hours. The
+2-core time has not been measured.
 
 ## Measured results
 
@@ -144,7 +146,7 @@ link.
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 2 waived (M07, M25); the equivalence proof of M26 did not finish within 400 s on this tree |
-| lines and branches covered, both builds (`make coverage`) | >= 90% | 99.8% of lines, 99.9% of branches, every cover point hit |
+| lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.6% of branches, every cover point hit |
 | worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
 | registers, macros, area with macros, endpoint (`make synth`) | | 347,560, 232, 617,261 um2 |
@@ -278,8 +280,8 @@ them without failing.
   cover check. The request consumer waits on the receive buffer in about
   0.3% of the cycles, almost always for a single cycle, so a restart cannot
   be timed to such a wait from the ports.
-- `.ci/run` needs about 18,000 s of CPU, so it cannot pass within CI's two
-  hours on a 2-core machine until the test list or its builds are cut.
+- `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
+  estimate of about 5,700 s there, within CI's two hours with little margin.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
