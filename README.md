@@ -145,7 +145,7 @@ link.
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
-| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 2 waived (M07, M25); the equivalence proof of M26 did not finish within 400 s on this tree |
+| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.6% of branches, every cover point hit |
 | worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
@@ -286,7 +286,9 @@ them without failing.
   and leaving reset from X with every control output known) are not built.
 - M07 and M25 (reset values of registers read only under a valid bit) are
   waived with their reasons, not proved. M26 is proved equal by its
-  SymbiYosys miter.
+  SymbiYosys miter, but the induction step took about 9.5 minutes on 8 cores
+  against the proof's limit of 20 minutes, so a slower machine may leave it
+  undecided.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
