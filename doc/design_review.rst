@@ -19,7 +19,9 @@ and of whole-message framing in the receive path, worked from the documents
 and the drafted changes, with the arbiter's cases also run in a cycle model of
 the drafted rule. The eleventh holds the review of a second arbiter rule, whose
 cases were run in the packer's unit testbench on a build of the drafted rule.
-Each says for each case whether the design has been changed.
+The twelfth holds the review of a third arbiter rule, which orders the sources
+by weighted service counters, worked by hand and in a cycle model of the
+drafted rule. Each says for each case whether the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -921,3 +923,220 @@ is mended by keeping a source whose own cap covers its message backlogged.
        cycle late. No figure is given yet.
      - ``make synth`` for the flat figure, and a unit synthesis at both
        source maps, to be run
+
+Review of the weighted service counter arbiter
+----------------------------------------------
+
+The reviewed rule drops the deficits, tiers, refill, floor and round-robin
+pointer of the transmit arbiter. Each VC keeps a service counter, and so does
+each port within a request VC. A grant adds its charge (its slots, or a read
+request's response size) times the inverse weight round(2^15/w) to the counter
+of its VC and of its port, a weight of 0 taken as 1. Sources are ordered by VC
+counter, then by port counter within one VC, with ties broken by index. The
+counters are 26 bits wide and compared by the sign of their difference. A
+counter that is not backlogged and lies below the lowest backlogged counter of
+its group is pulled up to it. The first grant goes to the first eligible source
+in the order, and the second to the next source on any VC that can take a
+second grant, without the lead-short rule. The order lags a grant by three
+cycles, and a written weight reaches its inverse register within 13 cycles.
+
+The cases were worked by hand and run in a cycle model of the drafted rule,
+which is not the RTL and is not kept in the repository. The model has two
+grants per cycle, a link of 7.5 slots per cycle behind a grant room of 24
+slots, switch streams of one beat per cycle (a 10-slot message every two
+cycles, 16 rows per source) and endpoint ports that write a 17-slot message
+every four cycles. Its reserved and shared pools get their credit back a fixed
+time after the grant. Credit batching, sync flits and the aligner's row fetch
+are not modelled, and no timing figure was estimated for the rule or for the
+fixes. The project's testbenches and the packer's unit test were not run on
+the rule, which has not been built. The fixes in the table were tried in the
+same model. With all of them every case of the first table below is within
+3% of its expected share. The fixes of W1 to W3 were also run with a lag of
+four cycles and gave the same verdicts. The design has not been changed. The
+rows W1 to W7 are those of the table below, not those of the tenth table.
+
+Shares are of payload slots, or of write data at the endpoint, measured after
+a warm-up of 2,000 to 3,000 cycles. The expected share is the weighted max-min
+share, with a switch stream of 10-slot messages able to carry two thirds of
+the link and an endpoint port 56.7%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 26 24
+
+   * - Case
+     - Expected (%)
+     - Drafted rule (%)
+     - With the fixes of W1 to W4 (%)
+   * - Switch, VCs 0 to 3 at 100, 200, 50 and 25, 10-slot messages, 40,000
+       cycles
+     - 26.67, 53.33, 13.33, 6.67
+     - 28.55, 50.00, 14.31, 7.14
+     - 26.66, 53.32, 13.35, 6.67
+   * - Switch, VCs 0 and 1 at 3 and 2, 20,000 cycles
+     - 60, 40
+     - 50.00, 50.00
+     - 60.00, 40.00
+   * - Switch, VC 0 at 255 and VCs 1 to 7 at 3, 60,000 cycles
+     - 66.67, and 4.76 each
+     - 50.00, and 7.11 to 7.23, until no grant is made from cycle 6,209 on
+       (W1)
+     - 66.67, and 4.76 each
+   * - The case above, then weights 1, 1, 1, 1, 128, 128, 128 and 128, for
+       the next 60,000 cycles
+     - 0.194 each for VCs 0 to 3, 24.81 each for VCs 4 to 7
+     - nothing sent
+     - 0.196, and 24.80 to 24.81 (0.200 to 0.202, and 24.52 to 24.99,
+       without the fix of W4)
+   * - Endpoint, port p on class p, VC weights 4, 8, 16 and 32, 256-byte
+       writes, 30,000 cycles
+     - 6.67, 13.33, 26.67, 53.33
+     - 7.14, 14.28, 28.58, 50.00
+     - 6.66, 13.34, 26.66, 53.34
+   * - Switch, equal weights, VC 0 with 1-slot read requests charged 2 to 17,
+       VC 4 with 1-slot write responses, 40,000 cycles
+     - VC 4 at least half of the charge, or one message per cycle
+     - VC 4 0.999 messages per cycle, and 0.847 (12.05% of the charge) when
+       the grants are limited to 1.5 per cycle
+     - VC 4 1.000 messages per cycle in both
+   * - Switch, equal weights, VCs 0 to 3, VC 2 held at its cap of 512 by its
+       consumer for 10,000 cycles, then 2,000 cycles after its release
+     - 25 each after the release
+     - 25.00, 24.93, 25.07, 25.00
+     - 25.00, 25.00, 25.07, 24.93
+   * - Reserved pools of 0, shared pool of 60 slots, weights 1, 2 and 4
+     - 14.29, 28.57, 57.14
+     - 14.30, 28.57, 57.13
+     - 14.30, 28.57, 57.13
+   * - The first case with a flush every 5,000 cycles
+     - as the first case
+     - 28.53, 49.93, 14.35, 7.19
+     - 26.66, 53.30, 13.36, 6.68
+   * - Endpoint, ports 0 to 3 on request VC 0 at port weights 1, 2, 4 and 8,
+       one 5-slot write per port and cycle, 30,000 cycles
+     - 6.67, 13.33, 26.67, 53.33
+     - 7.16, 14.27, 28.57, 50.00, with 17,013 cycles in which no grant is
+       made although a source is eligible
+     - 6.67, 13.33, 26.67, 53.33
+   * - Switch, 5-slot messages, weights 0 and 1, 0 and 2, 0 and 255
+     - 50 and 50, 33.33 and 66.67, 33.33 and 66.67
+     - 50.00 and 50.00 in all three
+     - as expected
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A backlogged VC that cannot be granted is passed over and does not
+       advance, so the counters of the others run away from it without bound.
+       This happens while a stream-limited VC writes its next message and
+       while a VC waits for the shared pool with its own cap covering it. With
+       VC 0 at 255 and VCs 1 to 7 at 3, VC 0 falls behind by about 3,260 per
+       cycle and reaches 2^25 near cycle 10,300. The pairwise order is then
+       cyclic, every candidate has another ahead of it, no grant is made and
+       the counters never change again, so the link sends only idle flits.
+       The model stops granting at cycle 10,268 with the fix of W3 and at
+       6,209 without it. The same cause spreads the counters by 348 half
+       ranges in 40,000 cycles of the read-request case, by 16 half ranges in
+       20,000 cycles when the shared pool is held empty and the VCs run on
+       their reserved pools, and leaves 17,013 cycles without a grant in the
+       endpoint case with port weights 1, 2, 4 and 8. The width argument of the rule holds
+       only for a VC that is granted whenever it is lowest.
+     - high
+     - Keep a service level per group (the largest counter granted so far)
+       and hold every counter at most a fixed lag below it, 2^21 in the
+       model. The spread then stays below 0.08 half ranges and no share
+       changes. Not built.
+     - to be written: ``sw_weight_255_3_long``, the case above for 100,000
+       cycles with link use and shares checked, and a checker assertion that
+       a grant is made whenever a source is eligible and the aligner has room
+   * - W2
+     - The pull-up takes the lowest backlogged counter, which is the lagging
+       counter of a stream-limited VC (W1). With VC 0 at 255 and VCs 1 to 7
+       at 3, and the fix of W3 so that the link still runs at cycle 8,000,
+       VC 7 idle from cycle 3,000 to 8,000 returns at the level of VC 0. It
+       takes 33% of the link, everything that VC 0 leaves, for about
+       750 cycles while VCs 1 to 6 get nothing, against 4.76% each.
+     - high
+     - Pull a counter that is not backlogged up to the service level of W1.
+       VC 7 then gets 4.79% from its return. Not built.
+     - to be written: ``sw_weight_idle_return``, one VC idle for 5,000 cycles
+       beside a stream-limited VC, each share within 3% over the 1,000 cycles
+       after its return
+   * - W3
+     - The second grant goes to the next source in the order whatever its
+       counter. With one source per VC (the switch build, or one port per
+       class at the endpoint), a VC gets at most one grant per cycle, and
+       every cycle in which the aligner has room grants the two lowest VCs.
+       No such VC can pass half of the grants, and two VCs split 50:50
+       whatever their weights. See the first, second, third, fifth, ninth,
+       tenth and last cases of the first table. Review V1 gives the same
+       ceilings for the design's switch testbench (50.00 and 50.00% at 3:2,
+       50.10% for the weight-200 VC), so they may not come from the source
+       queue alone.
+     - high
+     - Make the second grant only while the aligner's lead is short (at most
+       8 slots in the model), or when the candidate's counter is not below
+       the first grant's counter plus that grant's product. The latter can be
+       registered per pair beside the order bits. This keeps the lead-short
+       signal that the rule drops. Not built.
+     - ``sw_weight_3_2``, ``sw_weight_100_200_50_25``, ``weight_ratio_vcs``
+       and ``tx_packer_switch_weights``
+   * - W4
+     - A VC that starts level with the others (after a weight write, a flush,
+       or a return at the service level) takes a message in each cycle its
+       stream offers one until its first charge reaches the order three
+       cycles later. At weight 1 beside weight 128 that is two or three
+       messages where its share is one in about 690 cycles. In the case of
+       the weight write, with the fixes of W1 to W3, VCs 0 to 3 get 0.200%
+       against 0.194% (3.2% above) over the 60,000 cycles after the write,
+       while the same weights from reset give 0.193%. Loading all 12 inverse
+       registers at once instead of one per cycle gives 0.196 to 0.200%.
+     - medium
+     - Bring each VC's own products into its order one cycle after the grant,
+       for example by adding its grants in flight to its side of each pair
+       compare. With a lag of one cycle the model gives 0.196%. Not built.
+     - to be written: ``sw_weight_change_255_3``, the weight write of the
+       first table, each share within 3% over the next 60,000 cycles
+   * - W5
+     - The rule cannot meet the first three cases while a switch source of
+       10-slot messages beside other busy sources takes only about 0.75 rows
+       per cycle into its queue, as review V1 found. In the model, with each
+       switch stream taking three rows in four cycles and the fixes of W1 to
+       W3, the weight-200 VC gets 50.00% against 53.33% (6.25% below), the
+       VCs at 3 and 2 get 50.00 and 50.00%, and the VC at 255 gets 50.00%
+       against 66.67%.
+     - high
+     - Mend the row rate of the switch source queue with the arbiter. Not
+       built.
+     - ``sw_weight_3_2`` and ``sw_weight_100_200_50_25``, known failures
+   * - W6
+     - The rule weighs both levels that the plan names, the VCs and the ports
+       within a request VC, and charges as before. It keeps no quantum and no
+       round, and it orders by compare rather than by sign, so it is not
+       deficit round robin as the plan's unit table and its statement that
+       deficits may go negative describe it. A weight-normalized service
+       counter is a deficit with its sign reversed, but whether that meets the
+       requirements' "deficit-weighted arbitration across ports and classes"
+       is for the project lead to decide. No failing case.
+     - low
+     - Reword the plan and the design page once the lead accepts the reading.
+       Not done.
+     - none
+   * - W7
+     - The interface says that a new weight takes effect within a few cycles.
+       Under the rule it reaches the inverse registers within 13 cycles and
+       the order three cycles later, and grants made before that are charged
+       at the old weight. A testbench cannot check the bound until it is
+       given, and the reset value of the inverse registers (32,768, the
+       inverse of the reset weight 1) is not stated.
+     - low
+     - Give the bound in cycles and the reset value in the interface. Not
+       done.
+     - ``weight_rewrite_traffic``, once the bound is given
