@@ -1220,10 +1220,15 @@ rewrite is off unless a test turns it on:
   with its own view.
 
 The fault tests use messages that the test builds, with a fixed shape per VC,
-in place of the sources' random ones, and run at L = 20. A weight share must
-be within 3% of its weight's part, relative to that part, as in
-``sw_uc4_weights``, and a weight of 0 counts as 1. Unlike the figures above, a
-miss fails these tests.
+in place of the sources' random ones, and run at L = 20. A VC's expected share
+is its weighted max-min share of the message slots that the peer took in the
+window, as the share reference of `Weighted shares at random weights`_ divides
+them, with each stream carrying at most what one beat a cycle gives (5 slots a
+cycle for 10-slot messages). Where every stream can carry its weight's part,
+that is the weight's part. A share must be within 3% of its expected share,
+relative to it, as in ``sw_uc4_weights``, and a weight of 0 counts as 1. Each
+line also gives the expected share at the full link. Unlike the figures above,
+a miss fails these tests.
 
 =============================  =================================================================
 Test                           Scenario and checks
@@ -1241,6 +1246,22 @@ Test                           Scenario and checks
                                13.33 and 6.67%
 ``sw_weight_3_2``              VCs 0 and 1 at 3 and 2, 10-slot messages, 20,000 cycles: 60 and
                                40%
+``sw_weight_255_3``            all eight VCs kept full with 10-slot messages, VC 0 at 255 and
+                               VCs 1 to 7 at 3, 10,000 cycles: VC 0 gets what its stream
+                               carries, and the others split the rest equally (66.67 and
+                               4.76% at the full link)
+``sw_weight_change``           the traffic of ``sw_weight_255_3`` for 12,000 cycles, then
+                               ``VC_WEIGHT_LO`` 0x01010101 and ``VC_WEIGHT_HI`` 0x80808080
+                               written under it. The window of 60,000 cycles opens 2L + 100
+                               cycles after the write: 0.194% for each of VCs 0 to 3 and
+                               24.81% for each of VCs 4 to 7
+``sw_read_charge_s1``          weights at reset, VC 0 kept full with 1-slot read requests whose
+                               response sizes are drawn from 2 to 17 slots, VC 4 with 1-slot
+                               write responses, 10,000 cycles. The charge that the peer takes
+                               on each VC (slots, or a read request's response size) is divided
+                               as the slots are above, a stream giving one message a cycle, so
+                               VC 4 must get half of the charge or else one message a cycle
+``sw_read_charge_s3``          the same on seed 3
 ``sw_weight_128_1_fill``       VC 0 at 128 and VC 1 at 1, 5-slot messages, 20,000 cycles. One
                                stream fills at most two thirds of the link, so at least 90% of
                                the flit capacity must be used
@@ -1260,6 +1281,14 @@ Test                           Scenario and checks
 ``sw_cap_lowered``             VC 2 of instance 1 stops while instance 0 sends 60 messages of 17
                                slots on it, then ``VC_CAP[2]`` of instance 0 is set to 100
 =============================  =================================================================
+
+The window of ``sw_weight_change`` opens after 2L + 100 cycles so that it
+holds no message granted under the old weights, and it is not shorter because
+a weight-1 VC gets 1/516 of the slots there. That is about 873 slots in 60,000
+cycles at the full link, and its 3% allowance of about 26 slots is less than
+three messages. In ``sw_weight_255_3`` and ``sw_read_charge`` the allowance of
+the smallest share is over ten messages in 10,000 cycles. The seeds of
+``sw_read_charge`` draw the response sizes.
 
 Each malformed case is followed at once by a good 5-slot message on the same
 VC. The receiver must count ``CNT_PROTOCOL`` = 1, deliver the good message

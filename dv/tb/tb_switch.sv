@@ -1429,6 +1429,12 @@ module tb_switch;
                                                           2000, 40000))
   `TBL_TEST("sw_weight_3_2", test_fault_weights(8'h03, 32'h0101_0203, 32'h0101_0101, 9, 2000, 20000
             ))
+  `TBL_TEST("sw_weight_255_3", test_fault_weights(8'hFF, 32'h0303_03FF, 32'h0303_0303, 9, 2000,
+                                                  10000))
+  `TBL_TEST("sw_weight_change", test_fault_weight_change(8'hFF, 32'h0303_03FF, 32'h0303_0303,
+                                                         32'h0101_0101, 32'h8080_8080, 9, 2000,
+                                                         10000, 60000))
+  `TBL_TEST("sw_read_charge", test_fault_read_charge(2000, 10000))
   `TBL_TEST("sw_weight_128_1_fill", test_fault_fill(32'h0101_0180, 4, 2000, 20000))
   `TBL_TEST("sw_malformed_length", test_malformed(1))
   `TBL_TEST("sw_malformed_strobe_extra", test_malformed(2))

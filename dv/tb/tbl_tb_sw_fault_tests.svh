@@ -165,23 +165,63 @@
     end
   endtask
 
+  // Shares of the message slots that the peer took in the window against the weighted
+  // max-min shares of what it took, each stream carrying at most its one beat a cycle
+  function automatic void check_vc_shares(string label, bit [NUM_VC-1:0] vcs,
+                                          bit [31:0] weight_lo, bit [31:0] weight_hi, int nslots);
+    int vc[$];
+    int weight[];
+    real limit[], expected[], at_link[];
+    real cycles, total, share, target, deviation;
+    string verdict;
+    for (int v = 0; v < NUM_VC; v++) if (vcs[v]) vc.push_back(v);
+    weight = new[vc.size()];
+    limit = new[vc.size()];
+    cycles = real'(window_end - window_start);
+    total = 0.0;
+    foreach (vc[k]) begin
+      weight[k] = weight_of(weight_lo, weight_hi, vc[k]);
+      limit[k]  = stream_slot_rate(nslots) * cycles;
+      total += real'(window_slots[0][vc[k]]);
+    end
+    if (total == 0.0) begin
+      fail("no message slot delivered in the window");
+      return;
+    end
+    fair_shares(total, weight, limit, expected);
+    fair_shares(link_slot_rate() * cycles, weight, limit, at_link);
+
+    // A weight of 0 counts as 1
+    foreach (vc[k]) begin
+      share = share_percent(real'(window_slots[0][vc[k]]), total);
+      target = share_percent(expected[k], total);
+      deviation = share_percent(share - target, target);
+      verdict = share_within(share, target) ? "met" : "MISS";
+      $display(
+          "FIGURE %s VC %0d weight %0d: %0.2f%% of message slots (%0d of %0.0f), expected %0.2f%% (%0.2f%% at the full link), off by %0.2f points (%0.2f%% of its share), target within %0.0f%% of its share: %s",
+          label, vc[k], weight[k], share, window_slots[0][vc[k]], total, target,
+          share_percent(at_link[k], link_slot_rate() * cycles), share - target, deviation,
+          WEIGHT_TOLERANCE, verdict);
+      if (verdict != "met")
+        fail($sformatf(
+             "VC %0d got %0.2f%% of the slots against a weighted share of %0.2f%%",
+             vc[k],
+             share,
+             target
+             ));
+    end
+    $display("FIGURE %s flit capacity used 0->1: %0.2f%%", label, window_capacity());
+  endfunction
+
   // Saturated streams of instance 0 against the VC weights
   task automatic test_fault_weights(bit [NUM_VC-1:0] vcs, bit [31:0] weight_lo,
                                     bit [31:0] weight_hi, int ndata, int warmup, int cycles);
-    int weight[NUM_VC];
-    int weight_sum = 0;
-    longint total = 0;
-    real share, expected, deviation;
     set_sinks(100);
     set_gaps(0);
     reset_both(20);
     bring_up();
     apb_write(0, REG_VC_WEIGHT_LO, weight_lo);
     apb_write(0, REG_VC_WEIGHT_HI, weight_hi);
-    for (int v = 0; v < NUM_VC; v++) begin
-      weight[v] = weight_of(weight_lo, weight_hi, v);
-      if (vcs[v]) weight_sum += (weight[v] == 0) ? 1 : weight[v];
-    end
     $display(
         "%s settings: VC_WEIGHT_LO %h, VC_WEIGHT_HI %h on instance 0, VCs %b kept full with %0d-slot messages, warm-up %0d cycles, window %0d cycles, latency %0d",
         test_name, weight_lo, weight_hi, vcs, 1 + ndata, warmup, cycles, ccfg[0].latency);
@@ -191,28 +231,153 @@
     open_window();
     wait_cycles(cycles);
     close_window();
-    for (int v = 0; v < NUM_VC; v++) if (vcs[v]) total += window_slots[0][v];
     report_slots(test_name, 0, 1'b0);
-    if (total == 0) fail("no message slot delivered in the window");
-
-    // A weight of 0 counts as 1
-    for (int v = 0; v < NUM_VC; v++) begin
-      string verdict;
-      if (!vcs[v]) continue;
-      share = percent(window_slots[0][v], total);
-      expected = 100.0 * real'((weight[v] == 0) ? 1 : weight[v]) / real'(weight_sum);
-      deviation = 100.0 * (share - expected) / expected;
-      verdict = (deviation <= WEIGHT_TOLERANCE && deviation >= -WEIGHT_TOLERANCE) ? "met" : "MISS";
-      $display(
-          "FIGURE %s VC %0d weight %0d: %0.2f%% of message slots (%0d of %0d), expected %0.2f%%, off by %0.2f points (%0.2f%% of its share), target within %0.0f%% of its share: %s",
-          test_name, v, weight[v], share, window_slots[0][v], total, expected, share - expected,
-          deviation, WEIGHT_TOLERANCE, verdict);
-      if (verdict != "met")
-        fail($sformatf(
-             "VC %0d got %0.2f%% of the slots against %0.2f%% by its weight", v, share, expected));
-    end
+    check_vc_shares(test_name, vcs, weight_lo, weight_hi, 1 + ndata);
 
     stop_feed();
+    drain(test_name);
+    final_checks(1'b1);
+  endtask
+
+  // Weights rewritten under saturated traffic, the shares measured from a few cycles after
+  // the write. The window opens once the messages granted before the write can have reached
+  // the peer (2L + 100 cycles), so that it holds only grants made under the new weights.
+  task automatic test_fault_weight_change(bit [NUM_VC-1:0] vcs, bit [31:0] first_lo,
+                                          bit [31:0] first_hi, bit [31:0] second_lo,
+                                          bit [31:0] second_hi, int ndata, int warmup,
+                                          int first_cycles, int second_cycles);
+    int settle;
+    longint settle_slots[NUM_VC];
+    set_sinks(100);
+    set_gaps(0);
+    reset_both(20);
+    bring_up();
+    apb_write(0, REG_VC_WEIGHT_LO, first_lo);
+    apb_write(0, REG_VC_WEIGHT_HI, first_hi);
+    settle = 2 * ccfg[0].latency + 100;
+    $display(
+        "%s settings: VC_WEIGHT_LO %h, VC_WEIGHT_HI %h on instance 0, VCs %b kept full with %0d-slot messages, warm-up %0d cycles, first window %0d cycles, latency %0d",
+        test_name, first_lo, first_hi, vcs, 1 + ndata, warmup, first_cycles, ccfg[0].latency);
+
+    // Run the first weights
+    feed(vcs, ndata, ndata, 0);
+    wait_cycles(warmup);
+    open_window();
+    wait_cycles(first_cycles);
+    close_window();
+    report_slots({test_name, " before the change"}, 0, 1'b0);
+    for (int v = 0; v < NUM_VC; v++)
+      if (vcs[v])
+        $display("%s before the change: VC %0d weight %0d, %0d message slots",
+                 test_name, v, weight_of(first_lo, first_hi, v), window_slots[0][v]);
+
+    // Rewrite the weights and let the earlier grants arrive
+    apb_write(0, REG_VC_WEIGHT_LO, second_lo);
+    apb_write(0, REG_VC_WEIGHT_HI, second_hi);
+    $display("[cycle %0d] %s: VC_WEIGHT_LO %h and VC_WEIGHT_HI %h written under traffic, window opens in %0d cycles",
+             cycle, test_name, second_lo, second_hi, settle);
+    open_window();
+    wait_cycles(settle);
+    close_window();
+    for (int v = 0; v < NUM_VC; v++) settle_slots[v] = window_slots[0][v];
+
+    // Measure the second weights
+    open_window();
+    wait_cycles(second_cycles);
+    close_window();
+    report_slots(test_name, 0, 1'b0);
+    for (int v = 0; v < NUM_VC; v++)
+      if (vcs[v])
+        $display("%s VC %0d: %0d message slots delivered in the %0d cycles before the window",
+                 test_name, v, settle_slots[v], settle);
+    check_vc_shares(test_name, vcs, second_lo, second_hi, 1 + ndata);
+
+    stop_feed();
+    drain(test_name);
+    final_checks(1'b1);
+  endtask
+
+  // Read requests of 1 slot on VC 0 charged their response sizes beside 1-slot write
+  // responses on VC 4, both kept full at the reset weights
+  bit charge_feed = 1'b0;
+
+  function automatic msg_t read_request_msg();
+    msg_t m;
+    int response_data, first_slot;
+    m = build_msg(0, 0, OP_RD_REQ, 0, 1'b0, 10'(fault_random()));
+    response_data = fault_range(1, 16);
+    first_slot = fault_range(0, 16 - response_data);
+    m.slot[0][46:42] = 5'(response_data);
+    m.slot[0][55:52] = 4'(first_slot);
+    return m;
+  endfunction
+
+  always @(negedge clk) begin
+    if (charge_feed) begin
+      while (force_q[0][0].size() < FAULT_FEED_DEPTH) force_q[0][0].push_back(read_request_msg());
+      while (force_q[0][4].size() < FAULT_FEED_DEPTH)
+        force_q[0][4].push_back(build_msg(0, 4, OP_WR_RSP, 0, 1'b0, 10'(fault_random())));
+    end
+  end
+
+  task automatic test_fault_read_charge(int warmup, int cycles);
+    int weight[];
+    real limit[], expected[];
+    real total, share, target, deviation;
+    longint charge[2], messages[2];
+    int vc[2];
+    string verdict;
+    vc[0] = 0;
+    vc[1] = 4;
+    set_sinks(100);
+    set_gaps(0);
+    reset_both(20);
+    bring_up();
+    $display(
+        "%s settings: weights at reset, instance 0 VC 0 kept full with 1-slot read requests of 1 to 16 response data slots, VC 4 with 1-slot write responses, warm-up %0d cycles, window %0d cycles, latency %0d",
+        test_name, warmup, cycles, ccfg[0].latency);
+
+    charge_feed = 1'b1;
+    wait_cycles(warmup);
+    open_window();
+    wait_cycles(cycles);
+    close_window();
+    report_slots(test_name, 0, 1'b0);
+
+    // Divide the charge that the peer took, each stream giving one message a cycle
+    weight = new[2];
+    limit = new[2];
+    total = 0.0;
+    foreach (vc[k]) begin
+      charge[k] = window_charge[0][vc[k]];
+      messages[k] = window_msgs[0][vc[k]];
+      total += real'(charge[k]);
+      weight[k] = 1;
+    end
+    limit[0] = real'(MAX_READ_CHARGE) * real'(window_end - window_start);
+    limit[1] = real'(window_end - window_start);
+    if (total == 0.0) fail("no message delivered in the window");
+    fair_shares(total, weight, limit, expected);
+
+    foreach (vc[k]) begin
+      share = share_percent(real'(charge[k]), total);
+      target = share_percent(expected[k], total);
+      deviation = share_percent(share - target, target);
+      verdict = share_within(share, target) ? "met" : "MISS";
+      $display(
+          "FIGURE %s VC %0d: %0d messages (%0.3f a cycle), charge %0d, %0.2f%% of the charge against a weighted share of %0.2f%%, off by %0.2f%% of its share, target within %0.0f%% of its share: %s",
+          test_name, vc[k], messages[k], real'(messages[k]) / real'(window_end - window_start),
+          charge[k], share, target, deviation, WEIGHT_TOLERANCE, verdict);
+      if (verdict != "met")
+        fail($sformatf(
+             "VC %0d got %0.2f%% of the charge against a weighted share of %0.2f%%",
+             vc[k],
+             share,
+             target
+             ));
+    end
+
+    charge_feed = 1'b0;
     drain(test_name);
     final_checks(1'b1);
   endtask

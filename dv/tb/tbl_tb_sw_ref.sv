@@ -16,6 +16,9 @@ package tbl_tb_sw_ref;
   // The sender writes the pool it charged into header bit 5, so it is left out of the compare
   localparam bit [127:0] HEADER_COMPARE_MASK = ~(128'h1 << 5);
 
+  // Largest charge of one message, a read request for 16 data slots
+  localparam int MAX_READ_CHARGE = 17;
+
   typedef struct packed {
     bit [MAX_SLOTS-1:0][127:0] slot;
     int nslots;
@@ -74,6 +77,7 @@ package tbl_tb_sw_ref;
   int lost_in_reset[NUM_INST][NUM_VC];
   longint window_slots[NUM_INST][NUM_VC];
   longint window_msgs[NUM_INST][NUM_VC];
+  longint window_charge[NUM_INST][NUM_VC];
   longint tx_stall[NUM_INST][NUM_VC];
   bit measure = 1'b0;
 
@@ -183,6 +187,12 @@ package tbl_tb_sw_ref;
     return m;
   endfunction
 
+  // Arbitration charge of a message: its slots, or a read request's response size
+  function automatic int message_charge(msg_t m);
+    if (m.slot[0][1:0] == OP_RD_REQ) return 1 + int'(m.slot[0][46:42]);
+    return m.nslots;
+  endfunction
+
   function automatic string describe(msg_t m);
     return $sformatf("%0d slots, header %h", m.nslots, m.slot[0]);
   endfunction
@@ -210,6 +220,7 @@ package tbl_tb_sw_ref;
     if (measure) begin
       window_slots[src][vc] += longint'(m.nslots);
       window_msgs[src][vc]++;
+      window_charge[src][vc] += longint'(message_charge(m));
     end
 
     // Skip messages that a reset was allowed to lose
@@ -318,6 +329,7 @@ package tbl_tb_sw_ref;
     for (int v = 0; v < NUM_VC; v++) begin
       window_slots[i][v] = 0;
       window_msgs[i][v] = 0;
+      window_charge[i][v] = 0;
       tx_stall[i][v] = 0;
     end
   endfunction
