@@ -900,6 +900,15 @@ the other top-level tests, for example with
      - The reads of ``uc4_weights_reads`` with the responder's own weights
        at 4:2:1:1. A read request carries its requester's weight, so the
        shares must still follow 1:1:2:4.
+   * - ``weight_vcs_at_peer_l100``
+     - 100
+     - ``VC_WEIGHT_LO`` 0x20100804
+     - Port p of instance 0 sends saturated 256 B aligned full INCR writes
+       of one ID on class p, and HBM 1 takes every beat at once and answers
+       within 20 cycles. After 3,000 cycles, the write data that HBM 1 takes
+       from each source port (by AXI ID) over 10,000 cycles must be within 3%
+       of the port's weighted max-min share, a port carrying at most one
+       64 B beat a cycle (6.67, 13.33, 26.67 and 53.33%).
    * - ``class_stall_isolation``
      - 200
      - ``VC_CAP`` 1,024 on VC 0, ``CLASS_LIMIT`` 4 on class 0

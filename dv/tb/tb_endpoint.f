@@ -23,6 +23,7 @@ dv/checkers/tbl_tx_packer_chk.sv
 dv/checkers/tbl_tx_srcq_chk.sv
 dv/checkers/tbl_slot_mon.sv
 dv/tb/tbl_tb_refmodel.sv
+dv/tb/tbl_tb_share_ref.sv
 dv/tb/tbl_tb_channel.sv
 dv/tb/tbl_tb_axi_master.sv
 dv/tb/tbl_tb_hbm.sv

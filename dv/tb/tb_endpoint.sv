@@ -2208,6 +2208,7 @@ module tb_endpoint;
                                                      16000))
   `TBL_TEST("weight_ratio_vcs", test_fault_weights(32'h0101_0101, 32'h2010_0804, 256, 1'b1, 3000,
                                                    30000))
+  `TBL_TEST("weight_vcs_at_peer", test_fault_vc_shares(32'h2010_0804, 256, 3000, 10000))
   `TBL_TEST("merged_read_status", test_fault_merged_status(txns))
   `TBL_TEST("restart_under_responses", test_fault_restart(8, txns))
   `TBL_TEST("class_limit_lowered", test_fault_class_limit())

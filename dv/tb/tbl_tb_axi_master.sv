@@ -214,6 +214,9 @@ module tbl_tb_axi_master #(
     t.exp_resp = RESP_OKAY;
     t.is_write = chance(mcfg[M].write_pct);
     t.id = same_id ? 6'(21 + PORT) : 6'(pick(NUM_ID));
+
+    // Replace the drawn ID after the draw, so that the random stream stays the same
+    if (!same_id && mcfg[M].only_id >= 0) t.id = 6'(mcfg[M].only_id);
     t.qos = same_id ? {2'(mstat[M].generated), 2'(pick(4))} : qos_for(t.id);
     if (!same_id && avoid_class >= 0 && t.qos[3:2] == 2'(avoid_class))
       t.qos[3:2] = 2'(avoid_class + 1 + int'(t.id) % 3);

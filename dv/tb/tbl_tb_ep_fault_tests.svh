@@ -85,6 +85,96 @@
            ));
   endtask
 
+  // Write data of each source port taken at HBM 1, AXI ID {port, class} with port p on class p
+  function automatic longint fault_peer_bytes(int p);
+    return g_inst[1].u_hbm.wr_bytes_id[4*p+p];
+  endfunction
+
+  // Write data shares at the peer of four ports on their own classes against the VC weights
+  task automatic test_fault_vc_shares(bit [31:0] vc_weights, int bytes, int warmup, int window);
+    longint at_port[NUM_MASTER];
+    longint start[NUM_PORT];
+    longint moved[NUM_PORT];
+    longint total;
+    int weight[];
+    real limit[], expected[];
+    int misses;
+    real share, target, deviation;
+    string verdict;
+    for (int i = 0; i < NUM_INST; i++) begin
+      hcfg[i].ready_pct   = 100;
+      hcfg[i].rgap_pct    = 0;
+      hcfg[i].min_latency = 1;
+      hcfg[i].max_latency = 20;
+    end
+    reset_both(20);
+    bring_up();
+    iso_cap = '{default: ISO_SHARED_SLOTS};
+    write_both(FAULT_REG_VC_WEIGHT_LO, vc_weights);
+    $display("%s settings on both instances: VC_WEIGHT_LO %h, other registers at reset values",
+             test_name, vc_weights);
+    $display(
+        "%s: instance 0 port p sends saturated %0d B aligned full INCR writes of one ID on class p, HBM 1 takes every address and beat at once and answers within 20 cycles, latency %0d",
+        test_name, bytes, ccfg[0].latency);
+
+    // Start the ports and warm up
+    for (int p = 0; p < NUM_PORT; p++) begin
+      iso_requester(p, 100, bytes, p);
+      mcfg[p].only_id = 0;
+    end
+    iso_start(NUM_MASTER'(4'b1111));
+    wait_cycles(warmup);
+
+    // Count the write data that reaches HBM 1 from each port over the window
+    for (int p = 0; p < NUM_PORT; p++) start[p] = fault_peer_bytes(p);
+    iso_window($sformatf("%s write shares", test_name), window, 1'b1, 1'b0, at_port);
+    total = 0;
+    for (int p = 0; p < NUM_PORT; p++) begin
+      moved[p] = fault_peer_bytes(p) - start[p];
+      total += moved[p];
+    end
+    for (int p = 0; p < NUM_PORT; p++)
+      $display("%s port %0d: %0d B of W data taken at the port, %0d B written at HBM 1, %0d cycles held back",
+               test_name, p, at_port[p], moved[p], iso_held_back(p, 1'b1));
+    iso_drain("weighted run");
+    final_checks(1'b1);
+    iso_pool_checks();
+    report_transactions();
+
+    // Divide what the peer took by weight, a port carrying at most one 64 B beat a cycle
+    if (total == 0) fail("no write data reached HBM 1 in the measured window");
+    weight = new[NUM_PORT];
+    limit = new[NUM_PORT];
+    for (int p = 0; p < NUM_PORT; p++) begin
+      weight[p] = fault_weight(vc_weights, p);
+      limit[p]  = real'(ISO_BEAT_BYTES) * real'(window);
+    end
+    tbl_tb_share_ref::fair_shares(real'(total), weight, limit, expected);
+
+    // Compare each share with its weighted max-min share
+    misses = 0;
+    for (int p = 0; p < NUM_PORT; p++) begin
+      share = 100.0 * real'(moved[p]) / real'(total);
+      target = 100.0 * expected[p] / real'(total);
+      deviation = 100.0 * (share - target) / target;
+      verdict = (deviation <= ISO_WEIGHT_TOLERANCE && deviation >= -ISO_WEIGHT_TOLERANCE) ?
+          "met" : "MISS";
+      if (verdict != "met") misses++;
+      $display(
+          "FIGURE %s port %0d VC %0d weight %0d: %0d B at HBM 1, %0.2f%% of the write data against %0.2f%%, off by %0.2f%% of its share, target within %0.0f%%: %s",
+          test_name, p, p, weight[p], moved[p], share, target, deviation, ISO_WEIGHT_TOLERANCE,
+          verdict);
+    end
+    $display("FIGURE %s: %0.1f B of write data per cycle at HBM 1, %0d of 4 shares off target",
+             test_name, real'(total) / real'(window), misses);
+    if (misses > 0)
+      fail($sformatf(
+           "%0d of 4 write data shares at the peer more than %0.0f%% off their weighted shares",
+           misses,
+           ISO_WEIGHT_TOLERANCE
+           ));
+  endtask
+
   // Queue one full-width INCR read on instance 0's read port
   function automatic void fault_read(bit [5:0] id, bit [47:0] addr, int bytes, bit [1:0] resp);
     txn_t t;
@@ -520,6 +610,7 @@
     case (test_name)
       "weight_zero_port", "weight_equal_ports", "weight_ratio_ports": watchdog = 60000;
       "weight_ratio_vcs": watchdog = 80000;
+      "weight_vcs_at_peer": watchdog = 80000;
       "merged_read_status": begin
         watchdog = 40000;
         txns = 64;

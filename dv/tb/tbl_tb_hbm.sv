@@ -85,6 +85,9 @@ module tbl_tb_hbm #(
   // Transactions of each class taken and not yet answered
   int             class_active           [         4] = '{default: 0};
 
+  // Bytes written per AXI ID, so per source port and class of the peer
+  longint         wr_bytes_id            [NUM_HBM_ID] = '{default: 0};
+
   initial begin
     rng = rng_seed(200 + INST);
     awready = 1'b0;
@@ -188,6 +191,7 @@ module tbl_tb_hbm #(
       end
     end
     hstat[INST].wr_bytes += longint'($countones(beat.strb));
+    wr_bytes_id[req.id] += longint'($countones(beat.strb));
   endfunction
 
   function automatic bit [1023:0] read_beat(hreq_t req, int n);

@@ -54,6 +54,7 @@ package tbl_tb_ref;
     int stream_start;
     int force_class;
     int class_every;
+    int only_id;
     bit go;
   } master_cfg_t;
 
@@ -186,6 +187,7 @@ package tbl_tb_ref;
     c.rready_pct = 80;
     c.max_outstanding = 1024;
     c.force_class = -1;
+    c.only_id = -1;
     return c;
   endfunction
 

@@ -198,10 +198,11 @@
       deviation = share_percent(share - target, target);
       verdict = share_within(share, target) ? "met" : "MISS";
       $display(
-          "FIGURE %s VC %0d weight %0d: %0.2f%% of message slots (%0d of %0.0f), expected %0.2f%% (%0.2f%% at the full link), off by %0.2f points (%0.2f%% of its share), target within %0.0f%% of its share: %s",
+          "FIGURE %s VC %0d weight %0d: %0.3f%% of message slots (%0d of %0.0f), expected %0.3f%% (%0.3f%% at the full link), off by %0.3f points (%0.2f%% of its share), target within %0.0f%% of its share (%0.1f to %0.1f slots): %s",
           label, vc[k], weight[k], share, window_slots[0][vc[k]], total, target,
           share_percent(at_link[k], link_slot_rate() * cycles), share - target, deviation,
-          WEIGHT_TOLERANCE, verdict);
+          WEIGHT_TOLERANCE, expected[k] * (1.0 - WEIGHT_TOLERANCE / 100.0),
+          expected[k] * (1.0 + WEIGHT_TOLERANCE / 100.0), verdict);
       if (verdict != "met")
         fail($sformatf(
              "VC %0d got %0.2f%% of the slots against a weighted share of %0.2f%%",
@@ -365,9 +366,11 @@
       deviation = share_percent(share - target, target);
       verdict = share_within(share, target) ? "met" : "MISS";
       $display(
-          "FIGURE %s VC %0d: %0d messages (%0.3f a cycle), charge %0d, %0.2f%% of the charge against a weighted share of %0.2f%%, off by %0.2f%% of its share, target within %0.0f%% of its share: %s",
+          "FIGURE %s VC %0d: %0d messages (%0.3f a cycle), charge %0d, %0.2f%% of the charge against a weighted share of %0.2f%%, off by %0.2f%% of its share, target within %0.0f%% of its share (%0.0f to %0.0f): %s",
           test_name, vc[k], messages[k], real'(messages[k]) / real'(window_end - window_start),
-          charge[k], share, target, deviation, WEIGHT_TOLERANCE, verdict);
+          charge[k], share, target, deviation, WEIGHT_TOLERANCE,
+          expected[k] * (1.0 - WEIGHT_TOLERANCE / 100.0),
+          expected[k] * (1.0 + WEIGHT_TOLERANCE / 100.0), verdict);
       if (verdict != "met")
         fail($sformatf(
              "VC %0d got %0.2f%% of the charge against a weighted share of %0.2f%%",
