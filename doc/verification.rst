@@ -20,7 +20,8 @@ Top-level testbench
 
 The testbench in ``dv/tb/`` joins two endpoints through a channel model with a
 latency of 200 to 400 cycles in each direction. The channel can corrupt one flit
-in N by flipping a bit and can drop bursts of flits. Each endpoint has four AXI4
+in N by flipping a bit and can drop bursts of flits, and the testbench can hold
+the ready of either PCS low. Each endpoint has four AXI4
 requester models that issue random 64 to 256 byte reads and writes with random
 IDs, QoS, burst types and backpressure, and an HBM model with random latency
 that reorders responses across IDs. Each requester, HBM and channel model draws
@@ -216,19 +217,25 @@ Test                       Scenario
                            rare at saturation, so 4,000 cycles into the traffic the next
                            idle, data and sync flit is corrupted in each direction that
                            has not lost one of that type yet
-``lossy_sync_corrupt``     sync flits corrupted three in a row, eight times
+``lossy_sync_corrupt``     sync flits corrupted three in a row, eight times, with the
+                           traffic running until the eighth run
 ``lossy_wrap``             sequence numbers and credit counters wrap, with a loss burst
-                           at the wrap
+                           at the wrap. The traffic runs until both counters have
+                           wrapped with a burst in each direction
 ``lossy_replay_credit``    a replay starting while a standalone credit flit is due.
                            Instance 0 sends 64-byte writes and instance 1 64-byte reads,
                            and ``CREDIT_CFG`` is 0x00010001. HBM 0 and HBM 1 are held
-                           in turn for 1,500 cycles. After each release the data flit
-                           that follows each of the next eight credit flits is dropped in
-                           both directions. At least one credit flit must leave during
-                           a replay or within four flits after it, and at least one
-                           credit flit and one sync flit must be corrupted. Each request
-                           to corrupt flits of a type waits for the one before it to
-                           end, because both set the same channel settings
+                           in turn. During each hold the next data flit from that
+                           instance is corrupted, and its PCS is held from the data
+                           flit after it, which makes the peer send a NAK, until the
+                           replay has started. Its HBM is released at the same time,
+                           so that its freed slots pile up, and ``SYNC_INTERVAL`` is
+                           0xFFFF meanwhile, so that no sync waits in the commit stage.
+                           A replay must start with a credit flit due, at least one
+                           credit flit must leave during a replay or within four flits
+                           after it, and at least one credit flit must be corrupted.
+                           The traffic runs until each direction has had such a
+                           replay, or for twelve holds
 ``reset_one_side``         one instance reset under traffic at L = 200 and L = 400, then
                            the initial credit exchange and new traffic
 ``reset_both``             both instances reset at once and 100 cycles apart
@@ -239,26 +246,45 @@ Test                       Scenario
                            every ID moving to another class every third request
 ``uc5_credit``             traffic from both instances at once, credit flits and
                            credit delay
-``lossy_timeout``          every flit from instance 0 is dropped until both sides time
-                           out ``RETRY_LIMIT`` times and fail the link. LINK_STATUS,
-                           the interrupt and the counters are checked. At each side's
-                           flush, every outstanding request must end within 1,024
-                           cycles plus one for each R beat its port returns. A request
-                           taken after the drops started must end with SLVERR on every
-                           beat, and an earlier one returns OKAY beats with the right
-                           data or SLVERR. Before the drops start, the IDs of instance
-                           1 change class every second request, and HBM 0 holds the
-                           read data of class 1 until the requesters have stopped and
-                           no data flit has crossed 0->1 for L + 200 cycles. The reads
-                           answered on other classes then wait in their port behind an
-                           unanswered class 1 read of their ID, and at least one must
-                           end OKAY with its data after the flush. Traffic then runs
-                           for 1,000 more cycles before the drops, with instance 1 off
-                           class 1, because no credit reaches it after the cut. After the
-                           channel recovers, both sides are restarted through
+``lossy_timeout``          every flit from instance 0 is dropped until both sides time out
+                           ``RETRY_LIMIT`` times and fail the link. LINK_STATUS, the
+                           interrupt and the counters are checked. At each side's flush,
+                           every outstanding request whose pieces its port had all sent
+                           must end within 1,024 cycles plus one for each R beat its port
+                           returns. The bursts whose last piece had not been sent are the
+                           newest the port took, and they are held for the new session and
+                           may end either way. Any other request taken after the drops
+                           started must end with SLVERR on every beat, and an earlier one
+                           returns OKAY beats with the right data or SLVERR. Before the
+                           drops start, the IDs of instance 1 change class every second
+                           request, and HBM 0 holds the read data of class 1 until the
+                           requesters have stopped and no data flit has crossed 0->1 for L
+                           + 200 cycles. The reads answered on other classes then wait in
+                           their port behind an unanswered class 1 read of their ID, and at
+                           least one must end OKAY with its data after the flush. Traffic
+                           then runs for 1,000 more cycles before the drops, with instance
+                           1 off class 1, because no credit reaches it after the cut. After
+                           the channel recovers, both sides are restarted through
                            ``LINK_CTRL`` and new traffic must run clean. Requests taken
                            while the link was down may end either way and are counted.
 =========================  ================================================================
+
+Every lossy test must corrupt an idle, a data, a sync and an init flit. In
+``lossy_sync_corrupt``, ``lossy_wrap`` and ``lossy_replay_credit`` the next data
+flit in each direction is corrupted as the traffic starts, and once the traffic
+has stopped, the next idle and sync flit in each direction if no flit of that
+type has been corrupted yet.
+
+``restart_under_responses`` restarts one side through ``LINK_CTRL`` eight times
+while instance 0 writes and instance 1 reads 64 bytes, so that instance 0
+receives one-slot messages on all eight VCs. A flush must fall in the cycle
+after one in which a request consumer waits on its receive buffer. Those waits
+last one to three cycles, and a ``LINK_CTRL`` write flushes four cycles after
+it starts, so a restart is aimed from the receive buffer's state. It is started
+when the request consumer waits for a VC whose rows are all in the row-write
+queue behind at least three others, because the queue writes at most one row a
+cycle. Each restart follows the one before by 800 to 1,600 cycles, and until
+two restarts have been aimed, it then waits up to 20,000 cycles for such a wait.
 
 Unit tests
 ----------
@@ -369,7 +395,11 @@ Test                           Case and the events counted
 ``sync_while_deltas_pending``  ``CREDIT_CFG`` 0x00FF00FF, a sync every 16 flits and the same HBM
                                holds; syncs whose counts are above what the deltas reported
 ``sync_behind_credit_flit``    ``CREDIT_CFG`` 0x00010001, a sync every 4 flits and both HBMs held
-                               for 300 cycles four times; syncs sent right after a credit flit
+                               for 300 cycles four times. After each release the PCS of each
+                               instance is held until a credit flit is due, with
+                               ``SYNC_INTERVAL`` one above the flits drawn since the last
+                               sync, so that the first flit after the release is a credit
+                               flit and the next a sync; syncs sent right after a credit flit
 ``credit_flit_single_index``   ``CREDIT_CFG`` 0x00010001, 64 B reads and writes with each port
                                on its own class, and the same HBM holds, for 600 cycles and
                                with the B and R channels of every port held as well. Held
@@ -1455,8 +1485,8 @@ Test                        Wall (s)    CPU (s)
 ``lossy_timeout``           145         187
 ==========================  ==========  ===========
 
-Together they took 2,461 CPU seconds. ``class_stall_isolation`` and
-``lossy_timeout`` are listed known failures in both simulators.
+Together they took 2,461 CPU seconds. ``class_stall_isolation`` is a listed
+known failure.
 
 The house-simulator rows of the ``axi_out`` unit tests have a wall limit of
 900 s. ``axi_out`` took 300 CPU seconds in 254 s of wall time on 8 cores,

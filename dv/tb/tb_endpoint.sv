@@ -42,6 +42,11 @@ module tb_endpoint;
   wire rx_valid[NUM_INST];
   wire rx_sof[NUM_INST];
   wire [1023:0] rx_data[NUM_INST];
+  wire core_tx_valid[NUM_INST];
+  wire chan_tx_ready[NUM_INST];
+
+  // PCS backpressure on each sender, which holds its beats out of the channel
+  bit pcs_hold[NUM_INST] = '{default: 1'b0};
   wire irq[NUM_INST];
 
   string test_name = "uc1_random";
@@ -240,7 +245,7 @@ module tb_endpoint;
         .pready(pready),
         .pslverr(pslverr),
         .irq(irq[i]),
-        .pcs_tx_valid(tx_valid[i]),
+        .pcs_tx_valid(core_tx_valid[i]),
         .pcs_tx_ready(tx_ready[i]),
         .pcs_tx_sof(tx_sof[i]),
         .pcs_tx_data(tx_data[i]),
@@ -344,6 +349,10 @@ module tb_endpoint;
         .pslverr(pslverr)
     );
 
+    // Gate both sides of the handshake, so that the channel takes no beat the link still holds
+    assign tx_valid[i] = core_tx_valid[i] && !pcs_hold[i];
+    assign tx_ready[i] = chan_tx_ready[i] && !pcs_hold[i];
+
     tbl_tb_channel #(
         .DIR(i),
         .WEIGHT_FIELD(1'b1)
@@ -351,7 +360,7 @@ module tb_endpoint;
         .clk(clk),
         .tx_rst_n(rst_n[i]),
         .tx_valid(tx_valid[i]),
-        .tx_ready(tx_ready[i]),
+        .tx_ready(chan_tx_ready[i]),
         .tx_sof(tx_sof[i]),
         .tx_data(tx_data[i]),
         .rx_valid(rx_valid[i]),
@@ -1106,6 +1115,37 @@ module tb_endpoint;
     end
   endfunction
 
+  // Replays that started while a credit flit was due
+  int replay_credit_aimed = 0;
+
+  function automatic bit lossy_wrap_reached();
+    for (int d = 0; d < NUM_INST; d++)
+    if (cstat[d].seq_wraps == 0 || cstat[d].credit_wraps == 0 || cstat[d].wrap_bursts == 0)
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Corrupt the next idle, data and sync flit on both directions if no flit of that type has
+  // been corrupted yet. With the traffic stopped, idle flits follow at once and syncs within
+  // SYNC_INTERVAL flits.
+  task automatic lossy_corrupt_missing();
+    bit [31:0] interval;
+    longint deadline;
+    bit [7:0] missing;
+    apb_read(0, REG_SYNC_INTERVAL, interval);
+    deadline = cycle + 4 * longint'(interval[15:0]) + 2000;
+    while (corrupt_busy) @(negedge clk);
+    for (int k = 0; k < 4; k++)
+      missing[k] = k != 2 && cstat[0].corrupted_type[k] + cstat[1].corrupted_type[k] == 0;
+    missing[7:4] = 4'h0;
+    if (missing == 8'h00) return;
+    $display("[cycle %0d] corrupting the next flit of types %b in each direction", cycle, missing);
+    for (int d = 0; d < NUM_INST; d++) ccfg[d].corrupt_next_of = missing;
+    while ((ccfg[0].corrupt_next_of & ccfg[1].corrupt_next_of & missing) != 0 && cycle < deadline)
+      @(negedge clk);
+    for (int d = 0; d < NUM_INST; d++) ccfg[d].corrupt_next_of = 8'h00;
+  endtask
+
   // Random traffic over a channel that corrupts and drops flits
   task automatic test_lossy(string mode, int per_port);
     int after_up[NUM_INST];
@@ -1128,6 +1168,13 @@ module tb_endpoint;
     set_all(MODE_RANDOM, per_port);
     link_check_start();
 
+    // Run the directed cases until their corner thread has reached the corner, and corrupt a
+    // data flit in each direction while the traffic is heavy
+    if (mode != "random") begin
+      for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = LINK_ENDLESS;
+      for (int d = 0; d < NUM_INST; d++) ccfg[d].corrupt_next_of[1] = 1'b1;
+    end
+
     case (mode)
       "sync_corrupt": begin
         write_both(REG_SYNC_INTERVAL, 32'd64);
@@ -1135,7 +1182,6 @@ module tb_endpoint;
           begin
             for (int k = 0; k < 8; k++) begin
               wait_cycles(2500);
-              if (ccfg[0].corrupt_one_in == 0) break;
               $display("[cycle %0d] corrupting the next 3 sync flits in each direction", cycle);
               for (int d = 0; d < NUM_INST; d++) begin
                 ccfg[d].corrupt_types = 8'h08;
@@ -1144,43 +1190,55 @@ module tb_endpoint;
               wait (ccfg[0].corrupt_run == 0 && ccfg[1].corrupt_run == 0);
               for (int d = 0; d < NUM_INST; d++) ccfg[d].corrupt_types = 8'hFF;
             end
+            link_stop_traffic(per_port);
           end
         join_none
       end
       "wrap": begin
         for (int m = 0; m < NUM_MASTER; m++) mcfg[m].force_class = 0;
         for (int d = 0; d < NUM_INST; d++) ccfg[d].wrap_drops = 6;
+
+        // The channel drops a burst as a sequence number or credit counter wraps
+        fork
+          begin
+            while (!lossy_wrap_reached()) wait_cycles(64);
+            $display("[cycle %0d] both counters wrapped with a loss burst in each direction",
+                     cycle);
+            link_stop_traffic(per_port);
+          end
+        join_none
       end
       "replay_credit": begin
         set_loss(1000, 0);
 
         // Send 64 B writes from instance 0 and 64 B reads from instance 1, so that instance 0
         // frees one-slot read requests and write responses on many (VC, pool) pairs while the
-        // direction 0->1 carries the data. With every freed slot due at once, that is more
-        // pairs than slot 0 carries, and standalone credit flits follow one another on 0->1.
+        // direction 0->1 carries the data, and instance 1 frees the writes
         for (int m = 0; m < NUM_MASTER; m++) begin
           iso_requester(m, (m < NUM_PORT) ? 100 : 0, 64, -1);
-          mcfg[m].target = per_port;
+          mcfg[m].target = LINK_ENDLESS;
         end
         write_both(REG_CREDIT_CFG, 32'h0001_0001);
         fork
           begin
-            for (int k = 0; k < 12; k++) begin
+            int hits[NUM_INST] = '{default: 0};
+            bit hit;
+            for (int k = 0; k < 12 && (hits[0] == 0 || hits[1] == 0); k++) begin
               wait_cycles(1500);
               $display("[cycle %0d] holding HBM %0d to build up freed slots", cycle, k % 2);
               hcfg[k%2].ready_pct = 0;
-              wait_cycles(1500);
+              wait_cycles(1000);
+              aim_replay_credit(k % 2, hit);
               hcfg[k%2].ready_pct = 90;
-              if (ccfg[0].corrupt_one_in == 0) break;
+              if (hit) begin
+                hits[k%2]++;
+                replay_credit_aimed++;
 
-              // Drop the next data flit after each of the next credit flits on both directions
-              $display(
-                  "[cycle %0d] HBM %0d released, dropping the data flit after each of the next 8 credit flits on both directions",
-                  cycle, k % 2);
-              for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 8;
-              if (k % 2 == 1) corrupt_next(8'h04, 1, 1000);
+                // The credit flit is due, so the next one from this side is corrupted
+                if (cstat[k%2].corrupted_type[2] == 0) ccfg[k%2].corrupt_next_of[2] = 1'b1;
+              end
             end
-            for (int d = 0; d < NUM_INST; d++) ccfg[d].drop_after_credit = 0;
+            link_stop_traffic(per_port);
           end
         join_none
       end
@@ -1210,7 +1268,7 @@ module tb_endpoint;
       join_none
 
     // Corrupt one sync and one credit flit in each direction
-    if (mode != "sync_corrupt") begin
+    if (mode == "random") begin
       fork
         begin
           wait_cycles(7000);
@@ -1222,6 +1280,7 @@ module tb_endpoint;
     end
 
     run_phase(test_name, '1);
+    if (mode != "random") lossy_corrupt_missing();
     report_goodput(test_name);
     lossy_checks(test_name, after_up);
     final_checks(1'b0);
@@ -1261,8 +1320,10 @@ module tb_endpoint;
                cstat[d].wrap_bursts
                ));
       "replay_credit": begin
-        $display("FIGURE %s: %0d and %0d data flits dropped right after a credit flit", test_name,
-                 cstat[0].credit_drops, cstat[1].credit_drops);
+        $display("FIGURE %s: %0d replays started with a credit flit due", test_name,
+                 replay_credit_aimed);
+        if (replay_credit_aimed == 0)
+          fail("no replay started while a credit flit was due: corner not reached");
         if (cstat[0].credit_near_replay + cstat[1].credit_near_replay == 0)
           fail("no credit flit was sent during or right after a replay: corner not reached");
         if (cstat[0].corrupted_type[2] + cstat[1].corrupted_type[2] == 0)
@@ -1876,7 +1937,7 @@ module tb_endpoint;
     bit [31:0] value, timeout_value, retry_value;
     bit seen[NUM_INST], flushed[NUM_INST];
     longint failed_at[NUM_INST], flush_at[NUM_INST], deadline, cut_at, worst_end = 0;
-    int latency, marked, loose, held, okay_before, slverr_before, strict_total = 0;
+    int latency, marked, loose, held, unsent, okay_before, slverr_before, strict_total = 0;
     latency = ccfg[0].latency;
     reset_both(20);
     bring_up();
@@ -1959,20 +2020,20 @@ module tb_endpoint;
           flush_at[i] = cycle;
           marked = 0;
           loose = 0;
+          unsent = 0;
           for (int p = 0; p < NUM_PORT; p++) begin
             int m, strict;
             m = i * NUM_PORT + p;
             marked += mark_flush_outcome(m, flush_at[i], cut_at, strict);
-            loose += strict;
-            tmo_flush_at[m] = flush_at[i];
-            tmo_beats[m] = 0;
-            tmo_watch[m] = 1'b1;
-            tmo_any = 1'b1;
+            watch_flush(m, flush_at[i]);
+            loose += strict - release_held(m, flush_at[i]);
+            unsent += tmo_held_rd[m] + tmo_held_wr[m];
           end
           strict_total += loose;
           $display(
-              "[cycle %0d] instance %0d flushes (%s) with %0d transactions outstanding, %0d of them taken after the cut must end with SLVERR",
-              cycle, i, seen[i] ? "seen by LINK_FAIL" : "seen by the link flush", marked, loose);
+              "[cycle %0d] instance %0d flushes (%s) with %0d transactions outstanding, %0d of them taken after the cut must end with SLVERR, %0d not sent whole are held for the next session",
+              cycle, i, seen[i] ? "seen by LINK_FAIL" : "seen by the link flush", marked, loose,
+              unsent);
         end
       end
     end

@@ -232,16 +232,44 @@
     end
   end
 
-  // Restart one side by software and let the requests caught by it end either way
-  task automatic fault_restart(int side);
+  // Rows that the row-write queue of instance i holds ahead of the first row of the VC its
+  // request consumer waits for, or -1 when it does not wait on the queue. The queue writes at
+  // most one row a cycle, so the consumer waits at least that many cycles more.
+  function automatic int fault_rows_ahead(int i);
+    bit waiting, ram_rows;
+    bit [2:0] vc;
+    bit [3:0] rd;
+    int count;
+    bit [2:0] entry_vc[16];
+    if (i == 0) begin
+      waiting = g_inst[0].u_ep.u_link.u_rxbuf.u_chk.cn_req_valid[0] === 1'b1 &&
+          g_inst[0].u_ep.u_link.u_rxbuf.u_chk.cn_req_ready[0] === 1'b0;
+      vc = g_inst[0].u_ep.u_link.u_rxbuf.cn_req_vc[2:0];
+      ram_rows = g_inst[0].u_ep.u_link.u_rxbuf.rb_ram_nz_q[vc];
+      rd = g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_rd_q;
+      count = int'(g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_cnt_q);
+      for (int e = 0; e < 16; e++) entry_vc[e] = g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_vc_q[e];
+    end else begin
+      waiting = g_inst[1].u_ep.u_link.u_rxbuf.u_chk.cn_req_valid[0] === 1'b1 &&
+          g_inst[1].u_ep.u_link.u_rxbuf.u_chk.cn_req_ready[0] === 1'b0;
+      vc = g_inst[1].u_ep.u_link.u_rxbuf.cn_req_vc[2:0];
+      ram_rows = g_inst[1].u_ep.u_link.u_rxbuf.rb_ram_nz_q[vc];
+      rd = g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_rd_q;
+      count = int'(g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_cnt_q);
+      for (int e = 0; e < 16; e++) entry_vc[e] = g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_vc_q[e];
+    end
+    if (!waiting || ram_rows) return -1;
+    for (int e = 0; e < count; e++) if (entry_vc[4'(rd+4'(e))] == vc) return e;
+    return -1;
+  endfunction
+
+  // Restart one side by software and let the requests caught by it end either way. The peer
+  // must have PEER_RESET as its only enabled interrupt.
+  task automatic fault_restart_now(int side);
     int peer_side, marked;
     longint deadline;
     bit [31:0] value;
     peer_side = 1 - side;
-    apb_write(peer_side, REG_IRQ_STATUS, 32'h1FF);
-    apb_write(peer_side, REG_IRQ_ENABLE, 32'h1 << IRQ_PEER_RESET);
-    credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
-    if (total_outstanding() == 0) fail("no transaction outstanding at the restart");
     apb_write(side, REG_LINK_CTRL, 32'h1);
     marked = 0;
     for (int p = 0; p < NUM_PORT; p++) marked += allow_reset_outcome(side * NUM_PORT + p);
@@ -260,27 +288,66 @@
     apb_read(peer_side, REG_IRQ_STATUS, value);
     if (!value[IRQ_PEER_RESET])
       fail($sformatf("instance %0d: IRQ_STATUS %h without PEER_RESET", peer_side, value));
-    apb_write(peer_side, REG_IRQ_ENABLE, 32'h1FF);
+    for (int i = 0; i < NUM_INST; i++) apb_write(i, REG_IRQ_ENABLE, 32'h1FF);
   endtask
 
-  // Software restarts while both sides read responses and requests out of their receive buffers
+  // Restart the side whose request consumer will still wait on its row-write queue in the cycle
+  // before the flush. A LINK_CTRL write started now flushes four cycles later, and three rows
+  // ahead of the consumer's own keep it waiting that long.
+  localparam int FAULT_AIM_ROWS = 3;
+  localparam int FAULT_AIM_LIMIT = 20000;
+  localparam int FAULT_AIM_HITS = 2;
+
+  task automatic fault_restart_aimed(int fallback, bit aim, output bit aimed);
+    longint deadline;
+    int side, ahead;
+    for (int i = 0; i < NUM_INST; i++) begin
+      apb_write(i, REG_IRQ_STATUS, 32'h1FF);
+      apb_write(i, REG_IRQ_ENABLE, 32'h1 << IRQ_PEER_RESET);
+    end
+    credit_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+    deadline = aim ? cycle + FAULT_AIM_LIMIT : cycle;
+    side = -1;
+    while (side < 0 && cycle < deadline) begin
+      @(negedge clk);
+      for (int i = 0; i < NUM_INST && side < 0; i++) begin
+        ahead = fault_rows_ahead(i);
+        if (ahead >= FAULT_AIM_ROWS) side = i;
+      end
+    end
+    aimed = side >= 0;
+    if (aimed)
+      $display("[cycle %0d] instance %0d request consumer waits behind %0d queued rows", cycle,
+               side, ahead);
+    else begin
+      side = fallback;
+      if (aim)
+        $display("[cycle %0d] no request consumer waited behind %0d queued rows in %0d cycles",
+                 cycle, FAULT_AIM_ROWS, FAULT_AIM_LIMIT);
+    end
+    if (total_outstanding() == 0) fail("no transaction outstanding at the restart");
+    fault_restart_now(side);
+  endtask
+
+  // Software restarts while both sides read responses and requests out of their receive buffers.
+  // Instance 0 writes and instance 1 reads 64 bytes, so that instance 0 receives one-slot read
+  // requests and write responses on all eight VCs and its tail rows fill together.
   task automatic test_fault_restart(int restarts, int per_port);
     bit [63:0] rng;
-    int gap;
+    int gap, aimed_count = 0;
+    bit aimed;
     rng = rng_seed(410);
     reset_both(20);
     bring_up();
     link_check_start();
-    set_all(MODE_RANDOM, ISO_ENDLESS);
     for (int m = 0; m < NUM_MASTER; m++) begin
-      mcfg[m].write_pct  = 40;
+      iso_requester(m, (m < NUM_PORT) ? 100 : 0, 64, -1);
+      mcfg[m].target = ISO_ENDLESS;
       mcfg[m].rready_pct = 50;
-      mcfg[m].fixed_pct  = 0;
     end
-    for (int i = 0; i < NUM_INST; i++) hcfg[i].ready_pct = 30;
     $display(
-        "%s: random reads and writes on every port, RREADY high in half the cycles, each HBM ready in 30%% of cycles; %0d restarts by LINK_CTRL every 800 to 1,600 cycles",
-        test_name, restarts);
+        "%s: 64-byte writes from instance 0 and reads from instance 1, RREADY high in half the cycles; %0d restarts by LINK_CTRL, the first %0d that come within %0d cycles aimed at a request consumer waiting on its row-write queue",
+        test_name, restarts, FAULT_AIM_HITS, FAULT_AIM_LIMIT);
     fork
       run_phase({test_name, " with restarts"}, '1);
       begin
@@ -288,10 +355,10 @@
         for (int k = 0; k < restarts; k++) begin
           gap = 800 + int'(rng_next(rng) % 64'd801);
           wait_cycles(gap);
-          fault_restart(k % 2);
+          fault_restart_aimed(k % 2, aimed_count < FAULT_AIM_HITS, aimed);
+          if (aimed) aimed_count++;
         end
-        $display("[cycle %0d] restarts done", cycle);
-        for (int i = 0; i < NUM_INST; i++) hcfg[i].ready_pct = 90;
+        $display("[cycle %0d] restarts done, %0d of %0d aimed", cycle, aimed_count, restarts);
         for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = mstat[m].generated;
       end
     join
@@ -300,7 +367,11 @@
 
     // New traffic on the last session must run clean
     for (int m = 0; m < NUM_MASTER; m++) begin
+      mcfg[m] = default_master_cfg();
+      mcfg[m].mode = MODE_RANDOM;
+      mcfg[m].write_pct = 40;
       mcfg[m].rready_pct = 80;
+      mcfg[m].fixed_pct = 0;
       mcfg[m].target = mstat[m].generated + per_port;
     end
     run_phase("traffic after the restarts", '1);
@@ -525,7 +596,7 @@
         txns = 64;
       end
       "restart_under_responses": begin
-        watchdog = 120000;
+        watchdog = 240000;
         txns = 200;
       end
       "class_limit_lowered": watchdog = 80000;

@@ -103,6 +103,42 @@
     endcase
   endfunction
 
+  function automatic bit link_credit_due(int inst);
+    if (inst == 0) return g_inst[0].u_ep.u_link.cr_credit_due === 1'b1;
+    return g_inst[1].u_ep.u_link.cr_credit_due === 1'b1;
+  endfunction
+
+  function automatic bit link_replay_active(int inst);
+    if (inst == 0) return g_inst[0].u_ep.u_link.rp_replay_active === 1'b1;
+    return g_inst[1].u_ep.u_link.rp_replay_active === 1'b1;
+  endfunction
+
+  // Commit choice of the cycle as the slot monitor sees it: the flit type, or -1 for no draw
+  function automatic int mon_draw(int inst);
+    if (inst == 0)
+      return (g_inst[0].u_ep.u_link.u_slot_mon.cm_draw_valid === 1'b1) ?
+          int'(g_inst[0].u_ep.u_link.u_slot_mon.cm_draw_type) : -1;
+    return (g_inst[1].u_ep.u_link.u_slot_mon.cm_draw_valid === 1'b1) ?
+        int'(g_inst[1].u_ep.u_link.u_slot_mon.cm_draw_type) : -1;
+  endfunction
+
+  // Flits each sender has drawn since its last sync, and the NAKs it has sent
+  longint link_since_sync[NUM_INST] = '{default: 0};
+  longint link_draws[NUM_INST] = '{default: 0};
+  longint link_naks_sent[NUM_INST] = '{default: 0};
+  longint link_nak_cycle[NUM_INST] = '{default: 0};
+
+  always @(negedge clk) begin
+    int kind;
+    for (int i = 0; i < NUM_INST; i++) begin
+      kind = mon_draw(i);
+      if (rst_n[i] !== 1'b1 || mon_flush(i)) link_since_sync[i] = 0;
+      else if (kind == 3) link_since_sync[i] = 0;
+      else if (kind >= 0 && kind <= 2) link_since_sync[i]++;
+      if (kind >= 0) link_draws[i]++;
+    end
+  end
+
   function automatic bit link_checking();
     return link_check && cycle >= credit_check_after;
   endfunction
@@ -202,6 +238,10 @@
       return;
     end
     if (kind == 3'd1) link_first_data[d] = 1'b1;
+    if (kind != 3'd3 && flit[5]) begin
+      link_naks_sent[d]++;
+      link_nak_cycle[d] = cycle;
+    end
 
     // Deltas in slot 0 of data and idle flits
     if (kind == 3'd0 || kind == 3'd1) begin
@@ -457,18 +497,121 @@
       fail($sformatf("%s: no sync %0d->%0d was checked and taken", label, d, 1 - d));
   endfunction
 
-  // Flush rule: every transaction outstanding at the flush ends within the bound
+  // Flush rule: every transaction whose pieces had all been sent at the flush ends within the
+  // bound. The pieces a port has not sent are held for the next session, and a burst's pieces
+  // are sent in the order its port took the bursts, so the bursts not yet sent whole are the
+  // newest it took.
   bit tmo_any = 1'b0;
   bit tmo_watch[NUM_MASTER];
   longint tmo_flush_at[NUM_MASTER];
   longint tmo_beats[NUM_MASTER];
   longint tmo_worst[NUM_MASTER];
+  int tmo_held_rd[NUM_MASTER];
+  int tmo_held_wr[NUM_MASTER];
+
+  // Bursts each port has taken, and those whose last piece it has sent or ended unsent
+  longint port_ar_taken[NUM_MASTER] = '{default: 0};
+  longint port_aw_taken[NUM_MASTER] = '{default: 0};
+  longint port_rd_sent[NUM_MASTER] = '{default: 0};
+  longint port_wr_sent[NUM_MASTER] = '{default: 0};
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_port_sent
+    for (genvar p = 0; p < NUM_PORT; p++) begin : g_port
+      always @(posedge clk) begin
+        if (g_inst[i].s_axi_arvalid[p] === 1'b1 && g_inst[i].s_axi_arready[p] === 1'b1)
+          port_ar_taken[i*NUM_PORT+p]++;
+        if (g_inst[i].s_axi_awvalid[p] === 1'b1 && g_inst[i].s_axi_awready[p] === 1'b1)
+          port_aw_taken[i*NUM_PORT+p]++;
+        if (g_inst[i].u_ep.u_axi_out.g_port[p].u_port.rt_alloc_valid === 1'b1 &&
+            g_inst[i].u_ep.u_axi_out.g_port[p].u_port.pc_last === 1'b1)
+          port_rd_sent[i*NUM_PORT+p]++;
+        if (g_inst[i].u_ep.u_axi_out.g_port[p].u_port.wt_alloc_valid === 1'b1 &&
+            g_inst[i].u_ep.u_axi_out.g_port[p].u_port.wp_last === 1'b1)
+          port_wr_sent[i*NUM_PORT+p]++;
+      end
+    end
+  end
+
+  // Start the flush watch of a port, with its bursts not yet sent whole held out
+  function automatic void watch_flush(int m, longint flush_at);
+    tmo_flush_at[m] = flush_at;
+    tmo_beats[m] = 0;
+    tmo_held_rd[m] = int'(port_ar_taken[m] - port_rd_sent[m]);
+    tmo_held_wr[m] = int'(port_aw_taken[m] - port_wr_sent[m]);
+    tmo_watch[m] = 1'b1;
+    tmo_any = 1'b1;
+  endfunction
+
+  // Count a port's requests taken before the flush and still open, beyond those held
+  function automatic int flush_covered_open(int m, longint flush_at);
+    int reads = 0, writes = 0;
+    for (int k = m * NUM_ID; k < (m + 1) * NUM_ID; k++) begin
+      foreach (wr_pend[k][j])
+      if (wr_pend[k][j].accepted && longint'(wr_pend[k][j].accept_cycle) < flush_at) writes++;
+      foreach (rd_pend[k][j])
+      if (rd_pend[k][j].accepted && longint'(rd_pend[k][j].accept_cycle) < flush_at) reads++;
+    end
+    return ((reads > tmo_held_rd[m]) ? reads - tmo_held_rd[m] : 0) +
+        ((writes > tmo_held_wr[m]) ? writes - tmo_held_wr[m] : 0);
+  endfunction
+
+  // Let the newest requests of a port, which it had not sent whole at the flush, end either way
+  // in the next session. Return how many of them were marked to end with SLVERR.
+  function automatic int release_held(int m, longint flush_at);
+    int released = 0;
+    for (int w = 0; w < 2; w++) begin
+      longint order[$];
+      int held;
+      held = (w == 0) ? tmo_held_rd[m] : tmo_held_wr[m];
+
+      // Order by the cycle each request was taken, one a cycle on each address channel
+      for (int k = m * NUM_ID; k < (m + 1) * NUM_ID; k++) begin
+        if (w == 0) begin
+          foreach (rd_pend[k][j])
+          if (rd_pend[k][j].accepted && longint'(rd_pend[k][j].accept_cycle) < flush_at)
+            order.push_back(longint'(rd_pend[k][j].accept_cycle));
+        end else begin
+          foreach (wr_pend[k][j])
+          if (wr_pend[k][j].accepted && longint'(wr_pend[k][j].accept_cycle) < flush_at)
+            order.push_back(longint'(wr_pend[k][j].accept_cycle));
+        end
+      end
+      order.rsort();
+      while (order.size() > held) void'(order.pop_back());
+
+      // Release the newest of them
+      for (int k = m * NUM_ID; k < (m + 1) * NUM_ID; k++) begin
+        if (w == 0) begin
+          foreach (rd_pend[k][j]) begin
+            longint taken_at;
+            taken_at = longint'(rd_pend[k][j].accept_cycle);
+            if (!rd_pend[k][j].accepted || taken_at >= flush_at || !(taken_at inside {order}))
+              continue;
+            if (rd_pend[k][j].all_slverr) released++;
+            rd_pend[k][j].all_slverr = 1'b0;
+            rd_pend[k][j].may_fail = 1'b1;
+          end
+        end else begin
+          foreach (wr_pend[k][j]) begin
+            longint taken_at;
+            taken_at = longint'(wr_pend[k][j].accept_cycle);
+            if (!wr_pend[k][j].accepted || taken_at >= flush_at || !(taken_at inside {order}))
+              continue;
+            if (wr_pend[k][j].all_slverr) released++;
+            wr_pend[k][j].all_slverr = 1'b0;
+            wr_pend[k][j].may_fail = 1'b1;
+          end
+        end
+      end
+    end
+    return released;
+  endfunction
 
   always @(negedge clk) begin
     for (int m = 0; m < NUM_MASTER && tmo_any; m++) begin
       if (!tmo_watch[m]) continue;
       if (port_r_beat(m)) tmo_beats[m]++;
-      if (taken_before(m, tmo_flush_at[m]) == 0) begin
+      if (flush_covered_open(m, tmo_flush_at[m]) == 0) begin
         tmo_watch[m] = 1'b0;
         tmo_worst[m] = cycle - tmo_flush_at[m];
         $display(
@@ -486,13 +629,15 @@
         tmo_watch[m] = 1'b0;
         tmo_worst[m] = cycle - tmo_flush_at[m];
         fail($sformatf(
-             "master %0d: %0d transactions outstanding at the flush still open %0d cycles after it, with %0d R beats returned",
+             "master %0d: %0d transactions sent whole before the flush still open %0d cycles after it, with %0d R beats returned (%0d reads and %0d writes not sent whole held out)",
              m,
-             taken_before(
+             flush_covered_open(
                  m, tmo_flush_at[m]
              ),
              tmo_worst[m],
-             tmo_beats[m]
+             tmo_beats[m],
+             tmo_held_rd[m],
+             tmo_held_wr[m]
              ));
         void'(taken_before(m, tmo_flush_at[m], 1'b1));
       end
@@ -521,6 +666,107 @@
     $display("FIGURE %s: %s: %0d", test_name, what, count);
     if (count == 0) fail($sformatf("%s never happened: corner not reached", what));
   endfunction
+
+  localparam int LINK_ENDLESS = 1 << 24;
+
+  // Stop each requester once it has issued its share, or at once if it has
+  function automatic void link_stop_traffic(int per_port);
+    for (int m = 0; m < NUM_MASTER; m++)
+    mcfg[m].target = (mstat[m].generated < per_port) ? per_port : mstat[m].generated;
+  endfunction
+
+  // Longest PCS hold while a sync may wait in the commit stage, which must still leave within the
+  // 64 cycles of freed counts that the sync check keeps
+  localparam int LINK_HOLD_LIMIT = 48;
+
+  // Hold the PCS of sender d until a credit flit is due, with SYNC_INTERVAL one above the flits it
+  // has drawn since its last sync. The first flit drawn after the release is then the credit
+  // flit, and the next one a sync.
+  task automatic aim_sync_behind_credit(int d, int interval, output bit aimed);
+    longint since, draws;
+    int waited;
+    @(negedge clk);
+    pcs_hold[d] = 1'b1;
+
+    // Let the commit stage fill, after which it draws nothing
+    wait_cycles(8);
+    @(negedge clk);
+    since = link_since_sync[d];
+    draws = link_draws[d];
+    apb_write(d, REG_SYNC_INTERVAL, 32'(since + 1));
+
+    // Wait for more than four pairs to fall due
+    @(negedge clk);
+    waited = 12;
+    while (!link_credit_due(d) && waited < LINK_HOLD_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    aimed = link_credit_due(d) && link_draws[d] == draws && !link_replay_active(d);
+    $display("[cycle %0d] %0d->%0d: PCS held %0d cycles, %0d flits since the last sync, credit flit %s",
+             cycle, d, 1 - d, waited, since, link_credit_due(d) ? "due" : "not due");
+    pcs_hold[d] = 1'b0;
+    wait_cycles(16);
+    apb_write(d, REG_SYNC_INTERVAL, 32'(interval));
+  endtask
+
+  // Start a replay at sender d while a credit flit is due there, and keep it short, so that the
+  // credit flit follows it. The next data flit from d is corrupted, and the PCS of d is held from
+  // the data flit after it, which makes the peer send its NAK, until the replay has started. The
+  // frees of d pile up meanwhile, and releasing HBM d lets its consumer free the requests held
+  // behind it. No sync is drawn while the PCS is held, so none waits in the commit stage.
+  task automatic aim_replay_credit(int d, output bit aimed);
+    longint deadline, sent, held_at;
+    int lost, naks;
+    bit due_before;
+    bit [31:0] interval;
+    aimed = 1'b0;
+    deadline = cycle + 4000;
+    while (link_replay_active(d) && cycle < deadline) @(negedge clk);
+    apb_read(d, REG_SYNC_INTERVAL, interval);
+    apb_write(d, REG_SYNC_INTERVAL, 32'hFFFF);
+
+    // Corrupt the next data flit and hold the PCS once the one after it has left
+    lost = cstat[d].corrupted_type[1];
+    naks = link_naks_sent[1-d];
+    ccfg[d].corrupt_next_of[1] = 1'b1;
+    deadline = cycle + 2000;
+    while (cstat[d].corrupted_type[1] == lost && cycle < deadline) @(negedge clk);
+    sent = cstat[d].all_data_flits;
+    while (cstat[d].all_data_flits < sent + 2 && cycle < deadline) @(negedge clk);
+    ccfg[d].corrupt_next_of[1] = 1'b0;
+    if (cstat[d].all_data_flits < sent + 2) begin
+      $display("[cycle %0d] %0d->%0d: no data flit followed the corrupted one", cycle, d, 1 - d);
+      hcfg[d].ready_pct = 90;
+      apb_write(d, REG_SYNC_INTERVAL, interval);
+      return;
+    end
+    pcs_hold[d] = 1'b1;
+    held_at = cycle;
+    hcfg[d].ready_pct = 90;
+
+    // Wait for the NAK, then for the replay it starts
+    deadline = cycle + 4 * longint'(ccfg[0].latency + ccfg[1].latency) + 200;
+    while (link_naks_sent[1-d] == naks && cycle < deadline) @(negedge clk);
+    if (link_naks_sent[1-d] != naks)
+      deadline = link_nak_cycle[1-d] + longint'(ccfg[1-d].latency) + 64;
+    due_before = 1'b0;
+    while (!link_replay_active(d) && cycle < deadline) begin
+      due_before = link_credit_due(d);
+      @(negedge clk);
+    end
+    aimed = due_before && link_replay_active(d);
+
+    // Let the replay put its first flit on offer before the release
+    wait_cycles(4);
+    @(negedge clk);
+    $display(
+        "[cycle %0d] %0d->%0d: replay %s after a PCS hold of %0d cycles, credit flit %s as it started",
+        cycle, d, 1 - d, link_replay_active(d) ? "started" : "not started", cycle - held_at,
+        due_before ? "due" : "not due");
+    pcs_hold[d] = 1'b0;
+    apb_write(d, REG_SYNC_INTERVAL, interval);
+  endtask
 
   // Writes of one class from instance 0 only, so that instance 1 frees on one VC
   function automatic void link_one_class_writes(int per_port, int ports);
@@ -572,6 +818,7 @@
   task automatic test_sync_credit(bit [31:0] credit_cfg, int interval, int per_port,
                                   int hold = 300, bit hold_responses = 1'b0);
     int rready_pct[NUM_MASTER], bready_pct[NUM_MASTER];
+    int aimed_count = 0;
     link_case_start(per_port);
 
     // Give each port its own class with 64 B reads and writes, so that held writes fill the
@@ -583,6 +830,10 @@
       end
     write_both(REG_CREDIT_CFG, credit_cfg);
     write_both(REG_SYNC_INTERVAL, 32'(interval));
+
+    // Keep the traffic going until the aimed holds are done
+    if (test_name == "sync_behind_credit_flit")
+      for (int m = 0; m < NUM_MASTER; m++) mcfg[m].target = LINK_ENDLESS;
     $display("%s: CREDIT_CFG %h, SYNC_INTERVAL %0d, both HBMs%s held for %0d cycles four times",
              test_name, credit_cfg, interval, hold_responses ? " and every B and R channel" : "",
              hold);
@@ -608,7 +859,18 @@
             mcfg[m].bready_pct = bready_pct[m];
             mcfg[m].rready_pct = rready_pct[m];
           end
+
+          // Aim a credit flit right before a sync on each direction while the frees pile up
+          if (test_name == "sync_behind_credit_flit")
+            for (int d = 0; d < NUM_INST; d++) begin
+              bit aimed = 1'b0;
+              for (int t = 0; t < 4 && !aimed; t++) begin
+                aim_sync_behind_credit(d, interval, aimed);
+                if (aimed) aimed_count++;
+              end
+            end
         end
+        if (test_name == "sync_behind_credit_flit") link_stop_traffic(per_port);
       end
     join
     link_case_end(test_name, 1'b1);
@@ -616,9 +878,12 @@
       "sync_while_deltas_pending":
       case_needs("syncs drawn while deltas were pending",
                  lstat[0].sync_pending + lstat[1].sync_pending);
-      "sync_behind_credit_flit":
-      case_needs("syncs sent right behind a credit flit",
-                 lstat[0].sync_after_credit + lstat[1].sync_after_credit);
+      "sync_behind_credit_flit": begin
+        $display("FIGURE %s: PCS holds released with a credit flit due and a sync next: %0d",
+                 test_name, aimed_count);
+        case_needs("syncs sent right behind a credit flit",
+                   lstat[0].sync_after_credit + lstat[1].sync_after_credit);
+      end
       "credit_flit_single_index": begin
         $display("FIGURE %s: credit flits with a single pair: %0d", test_name,
                  lstat[0].credit_single + lstat[1].credit_single);

@@ -264,22 +264,8 @@ them without failing.
   and slot scan, the unpacker and the outbound order unit) were synthesized
   with their builds (`make synth`) but not laid out again, so their earlier
   layouts no longer stand for what ships.
-- Three lossy endpoint tests fail on seed 1 since the arbiter's refill rule
-  and the receive path's timing changes moved the flit timing. In
-  `lossy_sync_corrupt` no data flit is corrupted and in
-  `sync_behind_credit_flit` no sync flit follows a credit flit right behind,
-  so both stop on their corner checks while every data, order and credit
-  check passes. In `lossy_timeout` two transactions of one port taken before
-  the flush are still open 1,808 cycles after it, against the 1,024-cycle
-  bound, which does not cover pieces that were not yet sent at the flush.
-  None of the three is analysed further.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
-- `restart_under_responses` does not reach its case on seed 1 (no flush
-  falls in the cycle after a request consumer waited), so it stops on its
-  cover check. The request consumer waits on the receive buffer in about
-  0.3% of the cycles, almost always for a single cycle, so a restart cannot
-  be timed to such a wait from the ports.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
   estimate of about 5,700 s there, within CI's two hours with little margin.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
