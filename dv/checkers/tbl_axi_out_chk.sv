@@ -292,7 +292,9 @@ module tbl_axi_out_order_chk #(
     input logic rdy_pop,
     input logic [6:0] ready_count,
     input logic [10:0] release_now,
-    input logic [10:0] release_staged,
+    input logic [3:0] staged_count,
+    input logic [10:0] rank_staged[11],
+    input logic [10:0] place_full,
     input logic rt_valid,
     input logic [TAG_W-1:0] rt_tag,
     input logic [TAG_W-1:0] taken,
@@ -308,9 +310,19 @@ module tbl_axi_out_order_chk #(
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 7'(ready_count + $countones(
       release_now
-  ) + $countones(
-      release_staged
-  )) - 7'(rdy_pop && rdy_valid) <= 7'd64);
+  ) + staged_count) - 7'(rdy_pop && rdy_valid) <= 7'd64);
+
+  // The staged releases fill the first places of the queue, each place from exactly one
+  a_places_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) place_full == 11'((12'd1 << staged_count) - 12'd1));
+
+  for (genvar d = 0; d < 11; d++) begin : g_place
+    logic [10:0] takers;
+    always_comb for (int l = 0; l < 11; l++) takers[l] = rank_staged[l][d];
+    a_place_one_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        place_full[d] ? $onehot(takers) : takers == 11'd0);
+  end
 
   // Only answered pieces are released
   a_released_done :
@@ -341,7 +353,9 @@ bind tbl_axi_out_order tbl_axi_out_order_chk #(
     .rdy_pop       (rdy_pop),
     .ready_count   (ord_ready_count_q),
     .release_now   (ord_release),
-    .release_staged(ord_release_s1),
+    .staged_count  (ord_release_total),
+    .rank_staged   (ord_release_rank),
+    .place_full    (ord_place_full),
     .rt_valid      (retire_valid),
     .rt_tag        (retire_tag),
     .taken         (ord_taken_q),

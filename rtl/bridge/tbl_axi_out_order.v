@@ -141,61 +141,117 @@ module tbl_axi_out_order #(
     end
   end
 
-  // Register the releases. The lookup of the waiting bits by the completion lanes and the
-  // placement of up to 11 releases in the queue then take a cycle each.
-  reg [NUM_SRC-1:0] ord_release_s1;
+  // Rank each release by the releases before it, one-hot. The releases are counted inside
+  // groups of four sources, which is all that is done ahead of the register, because the
+  // releases of the completion lanes and of a flush settle late. In the next cycle the local
+  // ranks are moved by the one-hot sum of the groups before, and the tags are packed and
+  // placed.
+  localparam integer GROUP = 4;
+  localparam integer NUM_GROUP = (NUM_SRC + GROUP - 1) / GROUP;
+  reg [  GROUP:0] ord_local_rank [  0:NUM_SRC-1];
+  reg [  GROUP:0] ord_group_total[0:NUM_GROUP-1];
+  reg [GROUP-1:0] ord_local_taken[  0:NUM_SRC-1];
+  always @(*) begin
+    for (l = 0; l < NUM_SRC; l = l + 1) begin
+      if (l % GROUP == 0) ord_local_rank[l] = {{GROUP{1'b0}}, 1'b1};
+      else if (ord_release[l-1]) ord_local_rank[l] = {ord_local_rank[l-1][GROUP-1:0], 1'b0};
+      else ord_local_rank[l] = ord_local_rank[l-1];
+      ord_local_taken[l] = ord_local_rank[l][GROUP-1:0] & {GROUP{ord_release[l]}};
+    end
+    for (l = 0; l < NUM_SRC; l = l + 1) begin
+      if ((l % GROUP == GROUP - 1) || (l == NUM_SRC - 1)) begin
+        if (ord_release[l]) ord_group_total[l/GROUP] = {ord_local_rank[l][GROUP-1:0], 1'b0};
+        else ord_group_total[l/GROUP] = ord_local_rank[l];
+      end
+    end
+  end
+
+  // Register the local ranks, the group totals and the tags
+  reg [GROUP-1:0] ord_local_taken_s1[0:NUM_SRC-1];
+  reg [GROUP:0] ord_group_total_s1[0:NUM_GROUP-1];
   reg [TAG_W*NUM_SRC-1:0] ord_release_tag_s1;
+  integer g;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ord_release_s1 <= {NUM_SRC{1'b0}};
-    else ord_release_s1 <= ord_release;
+    if (!rst_n) begin
+      for (l = 0; l < NUM_SRC; l = l + 1) ord_local_taken_s1[l] <= {GROUP{1'b0}};
+      for (g = 0; g < NUM_GROUP; g = g + 1) ord_group_total_s1[g] <= {{GROUP{1'b0}}, 1'b1};
+    end else begin
+      for (l = 0; l < NUM_SRC; l = l + 1) ord_local_taken_s1[l] <= ord_local_taken[l];
+      for (g = 0; g < NUM_GROUP; g = g + 1) ord_group_total_s1[g] <= ord_group_total[g];
+    end
   end
 
   always @(posedge clk) begin
     ord_release_tag_s1 <= ord_release_tag;
   end
 
-  // Number the registered releases one-hot, each release shifting the number of those after
-  // it, so the numbers need no adder
-  reg [15:0] ord_release_at[0:NUM_SRC];
+  // Add the group totals one-hot, move each local rank by its group's base and pack the
+  // tags into consecutive places, place d holding the release of rank d
+  reg [NUM_SRC:0] ord_group_base[0:NUM_GROUP];
+  reg [NUM_SRC-1:0] ord_release_rank[0:NUM_SRC-1];
+  reg [NUM_SRC-1:0] ord_place_full;
+  reg [3:0] ord_release_total;
+  reg [TAG_W-1:0] ord_place_tag[0:NUM_SRC-1];
+  integer j;
+  integer d;
   always @(*) begin
-    ord_release_at[0] = 16'd1;
-    for (l = 0; l < NUM_SRC; l = l + 1)
-    ord_release_at[l+1] = ord_release_s1[l] ? {ord_release_at[l][14:0], 1'b0} : ord_release_at[l];
+    ord_group_base[0] = {{NUM_SRC{1'b0}}, 1'b1};
+    for (g = 0; g < NUM_GROUP; g = g + 1) begin
+      ord_group_base[g+1] = {(NUM_SRC + 1) {1'b0}};
+      for (d = 0; d <= NUM_SRC; d = d + 1) begin
+        for (j = 0; j <= GROUP && j <= d; j = j + 1)
+        ord_group_base[g+1][d] = ord_group_base[g+1][d] |
+            (ord_group_base[g][d-j] & ord_group_total_s1[g][j]);
+      end
+    end
+
+    for (l = 0; l < NUM_SRC; l = l + 1) begin
+      for (d = 0; d < NUM_SRC; d = d + 1) begin
+        ord_release_rank[l][d] = 1'b0;
+        for (j = 0; j < GROUP && j <= d; j = j + 1)
+        ord_release_rank[l][d] = ord_release_rank[l][d] |
+            (ord_group_base[l/GROUP][d-j] & ord_local_taken_s1[l][j]);
+      end
+    end
+
+    for (d = 0; d < NUM_SRC; d = d + 1) begin
+      ord_place_tag[d] = {TAG_W{1'b0}};
+      for (l = d; l < NUM_SRC; l = l + 1) begin
+        if (ord_release_rank[l][d])
+          ord_place_tag[d] = ord_place_tag[d] | ord_release_tag_s1[TAG_W*l+:TAG_W];
+      end
+    end
+
+    ord_release_total = 4'd0;
+    for (d = 0; d <= NUM_SRC; d = d + 1) begin
+      if (ord_group_base[NUM_GROUP][d]) ord_release_total = ord_release_total | d[3:0];
+    end
+    for (d = 0; d < NUM_SRC; d = d + 1) ord_place_full[d] = |(ord_group_base[NUM_GROUP] >> (d + 1));
   end
 
-  // Ready queue. Each entry keeps its distance from the write pointer in its own register,
-  // so a release only looks up its number at that distance, and no shared pointer fans out
-  // to every entry.
+  // Ready queue. Each entry keeps its distance from the write pointer in its own register and
+  // takes the place at that distance. The distance is decoded from flops, so only the packed
+  // tags arrive late.
   reg [5:0] ord_ready_off[0:NUM_ID-1];
   integer e;
 
   always @(posedge clk) begin
     for (e = 0; e < NUM_ID; e = e + 1) begin
-      for (l = 0; l < NUM_SRC; l = l + 1) begin
-        if (ord_release_s1[l] && (ord_ready_off[e][5:4] == 2'd0) &&
-            ord_release_at[l][ord_ready_off[e][3:0]])
-          ord_ready_q[e] <= ord_release_tag_s1[TAG_W*l+:TAG_W];
+      for (d = 0; d < NUM_SRC; d = d + 1) begin
+        if ((ord_ready_off[e] == d[5:0]) && ord_place_full[d]) ord_ready_q[e] <= ord_place_tag[d];
       end
     end
   end
 
-  // Move the distances and the count by the one-hot total, choosing among steps added ahead
+  // Move the distances and the count by the total
   assign ord_ready_pop = rdy_pop && (ord_ready_count_q != 7'd0);
   reg [5:0] ord_ready_off_n[0:NUM_ID-1];
-  reg [6:0] ord_ready_count_n;
-  reg [6:0] ord_ready_count_step;
+  wire [6:0] ord_ready_count_add = ord_ready_count_q + {3'd0, ord_release_total};
+  wire [6:0] ord_ready_count_n = ord_ready_pop ? ord_ready_count_add - 7'd1 : ord_ready_count_add;
   always @(*) begin
-    ord_ready_count_n = 7'd0;
-    for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off_n[e] = 6'd0;
-    for (l = 0; l <= NUM_SRC; l = l + 1) begin
-      ord_ready_count_step = ord_ready_count_q + l[6:0] - {6'd0, ord_ready_pop};
-      if (ord_release_at[NUM_SRC][l]) begin
-        ord_ready_count_n = ord_ready_count_n | ord_ready_count_step;
-        for (e = 0; e < NUM_ID; e = e + 1)
-        ord_ready_off_n[e] = ord_ready_off_n[e] | (ord_ready_off[e] - l[5:0]);
-      end
-    end
+    for (e = 0; e < NUM_ID; e = e + 1)
+    ord_ready_off_n[e] = ord_ready_off[e] - {2'd0, ord_release_total};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,10 +277,7 @@ module tbl_axi_out_order #(
   reg [TAG_W-1:0] ord_head_q;
   reg [TAG_W-1:0] ord_first_tag;
   always @(*) begin
-    ord_first_tag = ord_release_tag_s1[0+:TAG_W];
-    for (l = NUM_SRC - 1; l >= 0; l = l - 1) begin
-      if (ord_release_s1[l]) ord_first_tag = ord_release_tag_s1[TAG_W*l+:TAG_W];
-    end
+    ord_first_tag = ord_place_full[0] ? ord_place_tag[0] : ord_release_tag_s1[0+:TAG_W];
   end
   wire [TAG_W-1:0] ord_head_keep = (ord_ready_count_q == 7'd0) ? ord_first_tag :
       ord_ready_q[ord_ready_rd_q];
