@@ -28,6 +28,7 @@ module tbl_rxbuf_chk #(
     input logic [7:0] ram_nz,
     input logic [9:0] head[8],
     input logic [9:0] head_next[8],
+    input logic [7:0] head_next_new,
     input logic [9:0] last[8],
     input logic [10:0] ram_rows[8],
     input logic [10:0] ram_rows_inc[8],
@@ -116,6 +117,9 @@ module tbl_rxbuf_chk #(
     a_head_in_list :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_nz[v] |-> owner[head[v]] == {1'b1, 3'(v)} && owner[last[v]] == {1'b1, 3'(v)});
+    a_next_new_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_next_new[v] && $past(!lc_flush) |-> $past(wr_en && wr_vc == 3'(v)));
     a_next_in_list :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_rows[v] > 11'd1 |-> owner[head_next[v]] == {1'b1, 3'(v)} && head_next[v] != head[v]);
@@ -230,11 +234,120 @@ bind tbl_rxbuf tbl_rxbuf_chk #(
     .rd_vc       (rb_rd_vc),
     .ram_nz      (rb_ram_nz_q),
     .head        (rb_head_q),
-    .head_next   (rb_head_next_q),
+    .head_next   (rb_head_next),
+    .head_next_new(rb_head_next_new_q),
     .last        (rb_last_q),
     .ram_rows    (rb_ram_rows_q),
     .ram_rows_inc(rb_ram_rows_inc_q),
     .ram_rows_dec(rb_ram_rows_dec_q),
     .free_count  (rb_free_count),
     .occ         (rb_occ)
+);
+
+// Row-write queue stage checker
+
+module tbl_rxbuf_wq_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lc_flush,
+    input logic [7:0] sel[16],
+    input logic [8*1024-1:0] push_row,
+    input logic [7:0] stage_sel[16],
+    input logic [2:0] vc[16],
+    input logic [3:0] rd,
+    input logic [3:0] wr,
+    input logic [4:0] count,
+    input logic [4:0] count_dec,
+    input logic [1:0] held,
+    input logic held_in,
+    input logic commit,
+    input logic abort,
+    input logic [1023:0] head_row,
+    input logic [1023:0] held_row
+);
+
+  // Keep each entry's row as it was pushed
+  logic [1023:0] expect_row[16];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < 16; e++) begin
+      for (int v = 0; v < 8; v++) begin
+        if (sel[e][v]) expect_row[e] <= push_row[1024*v+:1024];
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 16; e++) begin : g_entry
+    a_stage_one_row :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sel[e]));
+    a_stage_in_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_sel[e] != 8'd0 |-> 5'(4'(e[3:0] - rd)) < count);
+    a_stage_vc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_sel[e] != 8'd0 |-> stage_sel[e][vc[e]]);
+  end
+
+  // Check the count kept one below, from which the next count is added
+  a_count_dec :
+  assert property (@(posedge clk) disable iff (!rst_n) count_dec == count - 5'd1);
+
+  // An open message holds at most three rows
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(held == 2'd3 && held_in && !commit && !abort));
+
+  a_head_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count != 5'd0 && !lc_flush |-> head_row == expect_row[rd]);
+  a_held_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held != 2'd0 && !lc_flush |-> held_row == expect_row[4'(wr - 4'(held))]);
+
+endmodule
+
+bind tbl_rxbuf_wq tbl_rxbuf_wq_chk u_wq_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .lc_flush (lc_flush),
+    .sel      (wq_sel),
+    .push_row (wq_push_row),
+    .stage_sel(wq_stage_sel_q),
+    .vc       (wq_vc_q),
+    .rd       (wq_rd_q),
+    .wr       (wq_wr_q),
+    .count    (wq_cnt_q),
+    .count_dec(wq_cnt_dec_q),
+    .held     (wq_held_q),
+    .held_in  (wq_held_in),
+    .commit   (wq_commit),
+    .abort    (wq_abort),
+    .head_row (wq_head_row),
+    .held_row (wq_held_row)
+);
+
+// Free list checker
+
+module tbl_rxbuf_free_chk #(
+    parameter int AW = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic nz,
+    input logic [AW:0] count
+);
+
+  // The non-empty flag follows the FIFO count
+  a_nz_count :
+  assert property (@(posedge clk) disable iff (!rst_n) nz == (count != '0));
+
+endmodule
+
+bind tbl_rxbuf_free tbl_rxbuf_free_chk #(
+    .AW(AW)
+) u_free_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .nz   (fl_nz_q),
+    .count(fl_cnt_q)
 );

@@ -101,6 +101,7 @@ module tbl_rxbuf_free_fv #(
       assert (queued == u_free.fl_cnt_q[AW-1:0]);
       assert (u_free.fl_cnt_inc_q == u_free.fl_cnt_q + 1'b1);
       assert (u_free.fl_cnt_dec_q == (AW + 1)'(u_free.fl_cnt_q - 1'b1));
+      assert (u_free.fl_nz_q == (u_free.fl_cnt_q != 0));
       if (u_free.fl_pend_q) assert (u_free.fl_pend_at_q == AW'(u_free.fl_wr_q - 1'b1));
     end
   end

@@ -335,6 +335,16 @@ module tbl_rxbuf #(
     rb_link_id_s1 <= rb_wr_id;
   end
 
+  // Take a next row that is the row written in the cycle before from the link register. The
+  // next-row registers then never wait for the late choice of the written row.
+  reg [NV-1:0] rb_head_next_new_q;
+  reg [AW-1:0] rb_head_next[0:NV-1];
+
+  always @* begin
+    for (v = 0; v < NV; v = v + 1)
+    rb_head_next[v] = rb_head_next_new_q[v] ? rb_link_id_s1 : rb_head_next_q[v];
+  end
+
   // Look up the row after the next row of the VC each group asks for. A read moves the head
   // to the registered next row, and this lookup becomes the new next row, so neither waits
   // for the bank grants.
@@ -343,7 +353,7 @@ module tbl_rxbuf #(
   reg [AW-1:0] rb_grp_next_next[0:NCONS-1];
 
   always @* begin
-    for (g = 0; g < NCONS; g = g + 1) rb_grp_next[g] = rb_head_next_q[rb_req_vc[g]];
+    for (g = 0; g < NCONS; g = g + 1) rb_grp_next[g] = rb_head_next[rb_req_vc[g]];
   end
 
   genvar gb;
@@ -390,7 +400,7 @@ module tbl_rxbuf #(
   reg [4:0] rb_om_cnt_n;
   reg [2:0] rb_om_start_n;
   wire rb_held_in = |(rb_push_taken & rb_push_held);
-  wire [1:0] rb_held_next = ((rb_commit || rb_abort) ? 2'd0 : rb_held_count) + {1'b0, rb_held_in};
+  wire rb_held_none_next = !rb_held_in && (rb_commit || rb_abort || rb_held_count == 2'd0);
   reg [2:0] rb_vis_next[0:NV-1];
 
   always @* begin
@@ -409,7 +419,7 @@ module tbl_rxbuf #(
     end
     for (v = 0; v < NV; v = v + 1) begin
       if (rb_om_open_n && rb_om_vc_n == v[2:0])
-        rb_vis_next[v] = (rb_held_next == 2'd0) ? rb_om_start_n : 3'd0;
+        rb_vis_next[v] = rb_held_none_next ? rb_om_start_n : 3'd0;
       else rb_vis_next[v] = rb_tail_cnt_next[3*v+:3];
     end
   end
@@ -439,6 +449,7 @@ module tbl_rxbuf #(
   reg [NV-1:0] rb_app;
   reg [AW-1:0] rb_head_n[0:NV-1];
   reg [AW-1:0] rb_head_next_n[0:NV-1];
+  reg [NV-1:0] rb_head_next_new_n;
   reg [CNT_W-1:0] rb_ram_rows_n[0:NV-1];
   reg [3:0] rb_wq_rows_n[0:NV-1];
   reg [2:0] rb_rd_off_n[0:NV-1];
@@ -454,6 +465,9 @@ module tbl_rxbuf #(
   reg [NV-1:0] rb_wq_counted;
   reg [NV-1:0] rb_wq_join;
   reg [3:0] rb_wq_sum[0:NV-1];
+  reg [3:0] rb_wq_sum_inc[0:NV-1];
+  reg [3:0] rb_wq_sum_dec[0:NV-1];
+  reg [3:0] rb_wq_held_sum[0:NV-1];
 
   always @* begin
     for (v = 0; v < NV; v = v + 1) begin
@@ -465,15 +479,15 @@ module tbl_rxbuf #(
       end
       rb_app[v] = rb_wr_en && (rb_wq_vc == v[2:0]);
 
-      if (rb_cons_ram[v] && rb_ram_many_q[v]) rb_head_n[v] = rb_head_next_q[v];
+      if (rb_cons_ram[v] && rb_ram_many_q[v]) rb_head_n[v] = rb_head_next[v];
       else if (rb_app[v] && (rb_cons_ram[v] || !rb_ram_nz_q[v])) rb_head_n[v] = rb_wr_id;
       else rb_head_n[v] = rb_head_q[v];
 
       // The next row is defined while the VC holds two rows or more
+      rb_head_next_new_n[v] = !(rb_cons_ram[v] && rb_ram_three_q[v]) && rb_app[v] &&
+          (rb_cons_ram[v] ? rb_ram_many_q[v] : !rb_ram_many_q[v]);
       if (rb_cons_ram[v] && rb_ram_three_q[v]) rb_head_next_n[v] = rb_cons_next_next[v];
-      else if (rb_app[v] && (rb_cons_ram[v] ? rb_ram_many_q[v] : !rb_ram_many_q[v]))
-        rb_head_next_n[v] = rb_wr_id;
-      else rb_head_next_n[v] = rb_head_next_q[v];
+      else rb_head_next_n[v] = rb_head_next[v];
 
       // Step the row counts and their flags
       rb_ram_up[v]   = rb_app[v] && !rb_cons_ram[v];
@@ -498,8 +512,23 @@ module tbl_rxbuf #(
       rb_wq_join[v] = rb_commit && (rb_om_vc_q == v[2:0]) && (rb_held_count != 2'd0);
       rb_wq_up[v] = rb_wq_counted[v] && !rb_app[v];
       rb_wq_down[v] = rb_app[v] && !rb_wq_counted[v];
-      rb_wq_sum[v] = rb_wq_rows_q[v] + {2'd0, rb_held_count} + {3'd0, rb_wq_counted[v]} -
-          {3'd0, rb_app[v]};
+
+      // Add the held rows from registers, and let the late row counted and row written
+      // only choose among the sums and their neighbours
+      rb_wq_held_sum[v] = rb_wq_rows_q[v] + {2'd0, rb_held_count};
+      if (rb_wq_up[v]) begin
+        rb_wq_sum[v] = rb_wq_held_sum[v] + 4'd1;
+        rb_wq_sum_inc[v] = rb_wq_held_sum[v] + 4'd2;
+        rb_wq_sum_dec[v] = rb_wq_held_sum[v];
+      end else if (rb_wq_down[v]) begin
+        rb_wq_sum[v] = rb_wq_held_sum[v] - 4'd1;
+        rb_wq_sum_inc[v] = rb_wq_held_sum[v];
+        rb_wq_sum_dec[v] = rb_wq_held_sum[v] - 4'd2;
+      end else begin
+        rb_wq_sum[v] = rb_wq_held_sum[v];
+        rb_wq_sum_inc[v] = rb_wq_held_sum[v] + 4'd1;
+        rb_wq_sum_dec[v] = rb_wq_held_sum[v] - 4'd1;
+      end
       if (rb_wq_join[v]) begin
         rb_wq_rows_n[v] = rb_wq_sum[v];
         rb_wq_nz_n[v]   = (rb_wq_sum[v] != 4'd0);
@@ -547,8 +576,8 @@ module tbl_rxbuf #(
           rb_ram_rows_dec_q[v] <= rb_ram_rows_dec_q[v] - {{(CNT_W - 1) {1'b0}}, 1'b1};
         end
         if (rb_wq_join[v]) begin
-          rb_wq_rows_inc_q[v] <= rb_wq_sum[v] + 4'd1;
-          rb_wq_rows_dec_q[v] <= rb_wq_sum[v] - 4'd1;
+          rb_wq_rows_inc_q[v] <= rb_wq_sum_inc[v];
+          rb_wq_rows_dec_q[v] <= rb_wq_sum_dec[v];
         end else if (rb_wq_up[v]) begin
           rb_wq_rows_inc_q[v] <= rb_wq_rows_inc_q[v] + 4'd1;
           rb_wq_rows_dec_q[v] <= rb_wq_rows_q[v];
@@ -565,6 +594,7 @@ module tbl_rxbuf #(
       for (v = 0; v < NV; v = v + 1) begin
         rb_head_q[v] <= {AW{1'b0}};
         rb_head_next_q[v] <= {AW{1'b0}};
+        rb_head_next_new_q[v] <= 1'b0;
         rb_last_q[v] <= {AW{1'b0}};
         rb_ram_rows_q[v] <= {CNT_W{1'b0}};
         rb_wq_rows_q[v] <= 4'd0;
@@ -588,6 +618,7 @@ module tbl_rxbuf #(
       for (v = 0; v < NV; v = v + 1) begin
         rb_head_q[v] <= rb_head_n[v];
         rb_head_next_q[v] <= rb_head_next_n[v];
+        rb_head_next_new_q[v] <= rb_head_next_new_n[v];
         if (rb_app[v]) rb_last_q[v] <= rb_wr_id;
         rb_ram_rows_q[v] <= rb_ram_rows_n[v];
         rb_wq_rows_q[v]  <= rb_wq_rows_n[v];

@@ -43,7 +43,9 @@ module tbl_rxbuf_free (
   reg [AW:0] fl_cnt_inc_q;
   reg [AW:0] fl_cnt_dec_q;
 
-  wire fl_use_fifo = (fl_cnt_q != {(AW + 1) {1'b0}});
+  // Keep the FIFO's non-empty flag in a register, because the bank picks wait on it
+  reg fl_nz_q;
+  wire fl_use_fifo = fl_nz_q;
   wire fl_fresh_left = !fl_fresh_q[AW];
   wire fl_pop_fifo = fl_alloc && fl_use_fifo;
   wire fl_pop_fresh = fl_alloc && !fl_use_fifo;
@@ -58,6 +60,7 @@ module tbl_rxbuf_free (
       fl_cnt_q <= {(AW + 1) {1'b0}};
       fl_cnt_inc_q <= {{AW{1'b0}}, 1'b1};
       fl_cnt_dec_q <= {(AW + 1) {1'b1}};
+      fl_nz_q <= 1'b0;
     end else if (lc_flush) begin
       fl_fresh_q <= {(AW + 1) {1'b0}};
       fl_rd_q <= {AW{1'b0}};
@@ -65,6 +68,7 @@ module tbl_rxbuf_free (
       fl_cnt_q <= {(AW + 1) {1'b0}};
       fl_cnt_inc_q <= {{AW{1'b0}}, 1'b1};
       fl_cnt_dec_q <= {(AW + 1) {1'b1}};
+      fl_nz_q <= 1'b0;
     end else begin
       if (fl_pop_fresh) fl_fresh_q <= fl_fresh_q + {{AW{1'b0}}, 1'b1};
       if (fl_pop_fifo) fl_rd_q <= fl_rd_q + {{(AW - 1) {1'b0}}, 1'b1};
@@ -73,10 +77,12 @@ module tbl_rxbuf_free (
         fl_cnt_q <= fl_cnt_inc_q;
         fl_cnt_inc_q <= fl_cnt_inc_q + {{AW{1'b0}}, 1'b1};
         fl_cnt_dec_q <= fl_cnt_q;
+        fl_nz_q <= 1'b1;
       end else if (fl_pop_fifo && !fl_release) begin
         fl_cnt_q <= fl_cnt_dec_q;
         fl_cnt_inc_q <= fl_cnt_q;
         fl_cnt_dec_q <= fl_cnt_dec_q - {{AW{1'b0}}, 1'b1};
+        fl_nz_q <= (fl_cnt_dec_q != {(AW + 1) {1'b0}});
       end
     end
   end

@@ -57,7 +57,6 @@ module tbl_rxbuf_wq (
   // after every other row of the beat, so a held row, which holds slots of
   // that message, is always among the newest. That VC is known early from
   // the unpacker's registers, which keeps the mask off the late push.
-  reg [4:0] wq_taken_n;
   reg [NV-1:0] wq_taken;
   reg [NV-1:0] wq_push_open;
   reg [4:0] wq_held_n;
@@ -104,42 +103,117 @@ module tbl_rxbuf_wq (
   wire [NV-1:0] wq_room = wq_room_case[wq_case];
   wire [4:0] wq_space = wq_space_case[wq_case];
 
-  // Count the pushes before each VC one-hot, and place the open VC's row last
-  reg [NV-1:0] wq_rank[0:NV];
+  // Count the pushes before each VC one-hot, inside groups of four VCs, and move each
+  // group's counts by the one-hot sum of the groups before rather than through a chain of
+  // all eight. The open VC's row is placed last.
+  localparam integer GROUP = 4;
+  localparam integer NUM_GROUP = NV / GROUP;
+  reg [NV-1:0] wq_local[0:NV-1];
+  reg [NV-1:0] wq_group_total[0:NUM_GROUP-1];
+  reg [NV-1:0] wq_group_base[0:NUM_GROUP];
+  reg [NV-1:0] wq_rank[0:NV-1];
   reg [NV-1:0] wq_pos[0:NV-1];
+  reg [1:0] wq_push_pair[0:NV/2-1];
   reg [3:0] wq_push_n;
+  integer g;
+  integer j;
+  integer k;
 
   always @* begin
     for (v = 0; v < NV; v = v + 1) wq_push_open[v] = wq_push[v] & ~wq_push_last[v];
-    wq_rank[0] = {{(NV - 1) {1'b0}}, 1'b1};
-    for (v = 0; v < NV; v = v + 1)
-    wq_rank[v+1] = wq_push_open[v] ? {wq_rank[v][NV-2:0], 1'b0} : wq_rank[v];
-    wq_push_n = 4'd0;
     for (v = 0; v < NV; v = v + 1) begin
-      wq_pos[v]   = wq_push_last[v] ? wq_rank[NV] : wq_rank[v];
-      wq_taken[v] = wq_push[v] && |(wq_pos[v] & wq_room);
-      wq_push_n   = wq_push_n + {3'd0, wq_push[v]};
+      if (v % GROUP == 0) wq_local[v] = {{(NV - 1) {1'b0}}, 1'b1};
+      else if (wq_push_open[v-1]) wq_local[v] = {wq_local[v-1][NV-2:0], 1'b0};
+      else wq_local[v] = wq_local[v-1];
+      if (v % GROUP == GROUP - 1)
+        wq_group_total[v/GROUP] = wq_push_open[v] ? {wq_local[v][NV-2:0], 1'b0} : wq_local[v];
     end
-    wq_taken_n = ({1'b0, wq_push_n} < wq_space) ? {1'b0, wq_push_n} : wq_space;
+
+    wq_group_base[0] = {{(NV - 1) {1'b0}}, 1'b1};
+    for (g = 0; g < NUM_GROUP; g = g + 1) begin
+      for (k = 0; k < NV; k = k + 1) begin
+        wq_group_base[g+1][k] = 1'b0;
+        for (j = 0; j <= k; j = j + 1)
+        wq_group_base[g+1][k] = wq_group_base[g+1][k] |
+            (wq_group_base[g][k-j] & wq_group_total[g][j]);
+      end
+    end
+
+    for (v = 0; v < NV; v = v + 1) begin
+      for (k = 0; k < NV; k = k + 1) begin
+        wq_rank[v][k] = 1'b0;
+        for (j = 0; j < GROUP && j <= k; j = j + 1)
+        wq_rank[v][k] = wq_rank[v][k] | (wq_group_base[v/GROUP][k-j] & wq_local[v][j]);
+      end
+    end
+
+    for (v = 0; v < NV; v = v + 1) begin
+      wq_pos[v]   = wq_push_last[v] ? wq_group_base[NUM_GROUP] : wq_rank[v];
+      wq_taken[v] = wq_push[v] && |(wq_pos[v] & wq_room);
+    end
+
+    // Add the pushes as a tree, because they arrive late
+    for (v = 0; v < NV / 2; v = v + 1)
+    wq_push_pair[v] = {1'b0, wq_push[2*v]} + {1'b0, wq_push[2*v+1]};
+    wq_push_n = ({2'd0, wq_push_pair[0]} + {2'd0, wq_push_pair[1]}) +
+        ({2'd0, wq_push_pair[2]} + {2'd0, wq_push_pair[3]});
   end
+
+  // Add the pushes to every base beside the compare with the room, rather than after it. When
+  // the pushes exceed the room, the queue ends full.
+  wire wq_over = ({1'b0, wq_push_n} > wq_space);
+  wire [4:0] wq_full_n = DEPTH_N + {4'd0, wq_pop_sure};
+  wire [4:0] wq_cnt_dec2_base = wq_cnt_dec_base - 5'd1;
+  wire [4:0] wq_sum = wq_cnt_base + {1'b0, wq_push_n};
+  wire [4:0] wq_sum_dec = wq_cnt_dec_base + {1'b0, wq_push_n};
+  wire [4:0] wq_sum_dec2 = wq_cnt_dec2_base + {1'b0, wq_push_n};
+  wire [PTR_W-1:0] wq_wr_full = wq_wr_base + wq_space[PTR_W-1:0];
 
   // Place each taken row at the entry whose distance equals its order
   reg [NV-1:0] wq_sel[0:DEPTH-1];
   reg [2:0] wq_in_vc[0:DEPTH-1];
-  reg [RW-1:0] wq_in_row[0:DEPTH-1];
   reg [NV-1:0] wq_at[0:DEPTH-1];
 
-  // Select each entry's row by its one-hot select, without encoding the VC first
   always @* begin
     for (e = 0; e < DEPTH; e = e + 1) begin
       wq_at[e] = wq_abort ? wq_dist_case[1][e] : wq_dist_case[0][e];
       wq_in_vc[e] = 3'd0;
-      wq_in_row[e] = {RW{1'b0}};
       for (v = 0; v < NV; v = v + 1) begin
         wq_sel[e][v] = wq_push[v] && |(wq_pos[v] & wq_at[e] & wq_room);
         if (wq_sel[e][v]) wq_in_vc[e] = wq_in_vc[e] | v[2:0];
-        wq_in_row[e] = wq_in_row[e] | (wq_push_row[RW*v+:RW] & {RW{wq_sel[e][v]}});
       end
+    end
+  end
+
+  // Register the pushed rows and the entry selects, and write the rows into their entries a
+  // cycle later. The late push then drives only the selects and not the enables of 16 rows
+  // of 1,024 bits. An entry whose row is still in this stage is read from the stage.
+  reg [NV*RW-1:0] wq_stage_row_q;
+  reg [NV-1:0] wq_stage_sel_q[0:DEPTH-1];
+  reg [RW-1:0] wq_row_d[0:DEPTH-1];
+  reg [DEPTH-1:0] wq_staged;
+
+  always @(posedge clk) begin
+    wq_stage_row_q <= wq_push_row;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < DEPTH; e = e + 1) wq_stage_sel_q[e] <= {NV{1'b0}};
+    end else if (lc_flush) begin
+      for (e = 0; e < DEPTH; e = e + 1) wq_stage_sel_q[e] <= {NV{1'b0}};
+    end else begin
+      for (e = 0; e < DEPTH; e = e + 1) wq_stage_sel_q[e] <= wq_sel[e];
+    end
+  end
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      wq_staged[e] = |wq_stage_sel_q[e];
+      wq_row_d[e]  = {RW{1'b0}};
+      for (v = 0; v < NV; v = v + 1)
+      wq_row_d[e] = wq_row_d[e] | (wq_stage_row_q[RW*v+:RW] & {RW{wq_stage_sel_q[e][v]}});
+      if (!wq_staged[e]) wq_row_d[e] = wq_row_q[RW*e+:RW];
     end
   end
 
@@ -163,10 +237,14 @@ module tbl_rxbuf_wq (
         wq_rd_q <= wq_rd_inc_q;
         wq_rd_inc_q <= wq_rd_inc_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
       end
-      wq_wr_q <= wq_wr_base + wq_taken_n[PTR_W-1:0];
-      wq_cnt_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n : wq_cnt_base + wq_taken_n;
-      wq_cnt_dec_q <= wq_pop ? wq_cnt_dec_base + wq_taken_n - 5'd1 :
-          wq_cnt_base + wq_taken_n - 5'd1;
+      wq_wr_q <= wq_over ? wq_wr_full : wq_wr_base + wq_push_n;
+      if (wq_pop) begin
+        wq_cnt_q <= wq_over ? wq_full_n - 5'd1 : wq_sum_dec;
+        wq_cnt_dec_q <= wq_over ? wq_full_n - 5'd2 : wq_sum_dec2;
+      end else begin
+        wq_cnt_q <= wq_over ? wq_full_n : wq_sum;
+        wq_cnt_dec_q <= wq_over ? wq_full_n - 5'd1 : wq_sum_dec;
+      end
     end
   end
 
@@ -190,13 +268,11 @@ module tbl_rxbuf_wq (
     end
   end
 
-  // Store rows
+  // Store rows and their VCs
   always @(posedge clk) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      if (|wq_sel[e]) begin
-        wq_row_q[RW*e+:RW] <= wq_in_row[e];
-        wq_vc_q[e] <= wq_in_vc[e];
-      end
+      if (wq_staged[e]) wq_row_q[RW*e+:RW] <= wq_row_d[e];
+      if (|wq_sel[e]) wq_vc_q[e] <= wq_in_vc[e];
     end
   end
 
@@ -209,9 +285,9 @@ module tbl_rxbuf_wq (
   // The oldest held row, read at an abort to restore the part of it that was
   // whole before the open message
   wire [PTR_W-1:0] wq_held_first = wq_wr_q - wq_held_n[PTR_W-1:0];
-  assign wq_held_row = wq_row_q[RW*wq_held_first+:RW];
+  assign wq_held_row = wq_row_d[wq_held_first];
   assign wq_head_vc = wq_vc_q[wq_rd_q];
-  assign wq_head_row = wq_row_q[RW*wq_rd_q+:RW];
+  assign wq_head_row = wq_row_d[wq_rd_q];
   assign wq_count = wq_cnt_q;
 
 endmodule
