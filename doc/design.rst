@@ -238,7 +238,9 @@ from the bank outputs. Each VC keeps its head row and the row after it in
 registers, so a read moves the head without a lookup, and only the new next
 row is looked up, at the VC that the group requests. A new link is written a
 cycle after its row, and a lookup in that cycle takes it from the link
-register.
+register. A VC whose row after the head is the row written in the cycle
+before also takes it from the link register, so the next-row registers do not
+wait for the choice of the written row.
 
 Writing slots
 ~~~~~~~~~~~~~
@@ -326,7 +328,10 @@ Row writes and banks
 ~~~~~~~~~~~~~~~~~~~~
 
 A full tail row enters the row-write queue in the cycle after its last slot
-arrives, and one queued row can be written per cycle. The row normally waits
+arrives, and one queued row can be written per cycle. The queue registers the
+pushed rows of a beat and the entry each one takes, and copies the rows into
+their entries a cycle later, so the late push drives only the entry selects. A
+row still in that stage is read from it. The row normally waits
 for a bank that no consumer reads in that cycle and takes the first such bank
 with a free row after the bank written last. With Q rows queued and S slots in
 the tail rows, the row is written ahead of the readers once 8Q + S >= 64: it
@@ -478,9 +483,13 @@ of four ways:
 - a walker that visits one tag per cycle and releases waiting heads that a
   flush completed.
 
-The releases of a cycle are registered, and in the next cycle up to 11 of them
-are written to consecutive queue entries, so a piece reaches the queue head one
-cycle after its release. The queue head is kept in a register, loaded with the entry after it
+Each release of a cycle is ranked one-hot among the releases of its group of
+four sources, and these ranks, the group totals and the tags are registered. In
+the next cycle each rank is moved by the one-hot sum of the groups ahead, the
+tags are packed into up to 11 places in rank order, and each queue entry takes
+the place at its own distance from the write pointer, which it keeps in a
+register. A piece therefore reaches the queue head one cycle after its
+release. The queue head is kept in a register, loaded with the entry after it
 on a pop, so a tracker reads the head's tag state from flops. A tracker always retires the piece it took last from
 the queue, so the piece after it is looked up when it is taken and kept in a
 register. Because nothing is searched, a class whose answers
