@@ -292,6 +292,7 @@ module tbl_axi_out_order_chk #(
     input logic rdy_pop,
     input logic [6:0] ready_count,
     input logic [10:0] release_now,
+    input logic [10:0] release_staged,
     input logic [3:0] staged_count,
     input logic [10:0] rank_staged[11],
     input logic [10:0] place_full,
@@ -313,8 +314,16 @@ module tbl_axi_out_order_chk #(
   ) + staged_count) - 7'(rdy_pop && rdy_valid) <= 7'd64);
 
   // The staged releases fill the first places of the queue, each place from exactly one
+  a_staged_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(release_staged) == staged_count);
   a_places_counted :
   assert property (@(posedge clk) disable iff (!rst_n) place_full == 11'((12'd1 << staged_count) - 12'd1));
+
+  for (genvar l = 0; l < 11; l++) begin : g_release
+    a_release_one_place :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_staged[l] ? $onehot(rank_staged[l]) : rank_staged[l] == 11'd0);
+  end
 
   for (genvar d = 0; d < 11; d++) begin : g_place
     logic [10:0] takers;
@@ -353,6 +362,7 @@ bind tbl_axi_out_order tbl_axi_out_order_chk #(
     .rdy_pop       (rdy_pop),
     .ready_count   (ord_ready_count_q),
     .release_now   (ord_release),
+    .release_staged(ord_release_s1),
     .staged_count  (ord_release_total),
     .rank_staged   (ord_release_rank),
     .place_full    (ord_place_full),

@@ -166,7 +166,8 @@ module tbl_axi_out_order #(
     end
   end
 
-  // Register the local ranks, the group totals and the tags
+  // Register the releases, their local ranks, the group totals and the tags
+  reg [NUM_SRC-1:0] ord_release_s1;
   reg [GROUP-1:0] ord_local_taken_s1[0:NUM_SRC-1];
   reg [GROUP:0] ord_group_total_s1[0:NUM_GROUP-1];
   reg [TAG_W*NUM_SRC-1:0] ord_release_tag_s1;
@@ -174,9 +175,11 @@ module tbl_axi_out_order #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ord_release_s1 <= {NUM_SRC{1'b0}};
       for (l = 0; l < NUM_SRC; l = l + 1) ord_local_taken_s1[l] <= {GROUP{1'b0}};
       for (g = 0; g < NUM_GROUP; g = g + 1) ord_group_total_s1[g] <= {{GROUP{1'b0}}, 1'b1};
     end else begin
+      ord_release_s1 <= ord_release;
       for (l = 0; l < NUM_SRC; l = l + 1) ord_local_taken_s1[l] <= ord_local_taken[l];
       for (g = 0; g < NUM_GROUP; g = g + 1) ord_group_total_s1[g] <= ord_group_total[g];
     end
@@ -275,9 +278,15 @@ module tbl_axi_out_order #(
   // between them. An entry written in this cycle can only become the head when the queue
   // holds no entry before it, and it then takes the first release.
   reg [TAG_W-1:0] ord_head_q;
+
+  // Pick the first release straight from its register, because the packed places come too
+  // late for the head and the tag lookups that it addresses
   reg [TAG_W-1:0] ord_first_tag;
   always @(*) begin
-    ord_first_tag = ord_place_full[0] ? ord_place_tag[0] : ord_release_tag_s1[0+:TAG_W];
+    ord_first_tag = ord_release_tag_s1[0+:TAG_W];
+    for (l = NUM_SRC - 1; l >= 0; l = l - 1) begin
+      if (ord_release_s1[l]) ord_first_tag = ord_release_tag_s1[TAG_W*l+:TAG_W];
+    end
   end
   wire [TAG_W-1:0] ord_head_keep = (ord_ready_count_q == 7'd0) ? ord_first_tag :
       ord_ready_q[ord_ready_rd_q];
