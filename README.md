@@ -147,10 +147,10 @@ link.
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.6% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
-| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
-| registers, macros, area with macros, endpoint (`make synth`) | | 347,560, 232, 617,261 um2 |
-| the same, switch port (`make synth`) | | 153,897, 64, 273,783 um2 |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -140.9 ps, -66.2 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +135 ps, +8 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | | 353,862, 232, 609,556 um2 |
+| the same, switch port (`make synth`) | | 162,231, 64, 274,794 um2 |
 | units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 14 of the 15 units laid out on the current RTL (32 listed); 6 more layouts are of RTL changed since |
 
 Every data, order and response check of the top-level tests passes, with and
@@ -227,21 +227,20 @@ them without failing.
   fixed. Their drafts were reviewed (cases D1 to D3 of the design review) and
   changed, but not built. Behind a switch several peers can together fill one
   port's read list (Q6), which `doc/interface.rst` states as a limit.
-- Timing at 450 MHz is missed before layout by 193.3 ps (endpoint) and
-  231.4 ps (switch port), after two rounds of RTL changes to the failing
-  units. The best figure measured, on the tree before the second round, was
-  -168.1 ps in both builds. In the endpoint the failing units are the read ready queues' order
-  unit (-193.3 ps), the receive buffer's row-write queue (-157.8 ps), the
-  arbiter (-69.3 ps), the source queues (-57.8 ps), the inbound open-burst
-  table (-24.0 ps) and the inbound fetch stage (-15.3 ps). In the switch port
-  they are the source queues (-231.4 ps), the row-write queue (-193.8 ps)
-  and the receive buffer (-69.6 ps). A unit's figure moves by up to about
-  300 ps between runs after changes elsewhere (the response parser, unchanged,
-  was +112.1 ps in one run and -204.2 ps in the next). The worst receive
-  buffer paths start at the link controller's flush state, which gates the
-  unpacker's outputs and the egress streams' requests. The layout estimates
-  meet the clock with 31 and 0 ps to spare. `syn/README.rst` lists every
-  unit.
+- Timing at 450 MHz is missed before layout by 140.9 ps (endpoint) and
+  66.2 ps (switch port). In the endpoint the failing units are the arbiter
+  (-140.9 ps), the source queues (-135.9 ps), the unpacker (-107.8 ps), the
+  inbound fetch stage (-77.8 ps), the receive buffer (-71.0 ps), the row
+  store's RAM inputs (-60.7 ps) and the outbound response row FIFO (-8.0 ps).
+  In the switch port they are the receive buffer (-66.2 ps) and the arbiter
+  (-12.4 ps). The outbound order units (+129.7 ps at worst) and the row-write queues
+  (+40.4 ps, +83.5 ps) meet the clock. A unit's figure moves by up to about
+  300 ps between runs after changes elsewhere (the endpoint's receive buffer,
+  unchanged, was +29.6 ps in the run before the last change to the order
+  unit). The worst receive buffer paths start at the link controller's flush
+  state, which gates the consumers' requests, and at the unpacker's output
+  register. The layout estimates meet the clock with 135 and 8 ps to spare.
+  `syn/README.rst` lists every unit.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
