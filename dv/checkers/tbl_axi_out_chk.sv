@@ -321,16 +321,18 @@ module tbl_axi_out_order_chk #(
 
   for (genvar l = 0; l < 11; l++) begin : g_release
     a_release_one_place :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        release_staged[l] ? $onehot(rank_staged[l]) : rank_staged[l] == 11'd0);
+    assert property (@(posedge clk) disable iff (!rst_n) release_staged[l] ? $onehot(
+        rank_staged[l]
+    ) : rank_staged[l] == 11'd0);
   end
 
   for (genvar d = 0; d < 11; d++) begin : g_place
     logic [10:0] takers;
     always_comb for (int l = 0; l < 11; l++) takers[l] = rank_staged[l][d];
     a_place_one_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        place_full[d] ? $onehot(takers) : takers == 11'd0);
+    assert property (@(posedge clk) disable iff (!rst_n) place_full[d] ? $onehot(
+        takers
+    ) : takers == 11'd0);
   end
 
   // Only answered pieces are released

@@ -118,8 +118,11 @@ module tbl_rxbuf_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_nz[v] |-> owner[head[v]] == {1'b1, 3'(v)} && owner[last[v]] == {1'b1, 3'(v)});
     a_next_new_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        head_next_new[v] && $past(!lc_flush) |-> $past(wr_en && wr_vc == 3'(v)));
+    assert property (@(posedge clk) disable iff (!rst_n) head_next_new[v] && $past(
+        !lc_flush
+    ) |-> $past(
+        wr_en && wr_vc == 3'(v)
+    ));
     a_next_in_list :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_rows[v] > 11'd1 |-> owner[head_next[v]] == {1'b1, 3'(v)} && head_next[v] != head[v]);
@@ -210,38 +213,38 @@ endmodule
 bind tbl_rxbuf tbl_rxbuf_chk #(
     .NCONS(NCONS)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lc_flush    (lc_flush),
-    .cn_req_valid(cn_req_valid),
-    .cn_req_vc   (cn_req_vc),
-    .cn_req_ready(cn_req_ready),
-    .rb_vc_avail (rb_vc_avail),
-    .rb_rsp_valid(rb_rsp_valid),
-    .rb_rsp_vc   (rb_rsp_vc),
-    .rb_rsp_first(rb_rsp_first),
-    .rb_rsp_count(rb_rsp_count),
-    .wq_drop     (rb_wq_drop),
-    .wq_count    (rb_wq_count),
-    .unwritten   (rb_unwritten),
-    .tail_cnt    (rb_tail_cnt),
-    .wr_en       (rb_wr_en),
-    .wr_vc       (rb_wq_vc),
-    .wr_id       (rb_wr_id),
-    .wr_bank_oh  (rb_wr_bank_oh),
-    .rd_en       (rb_rd_en),
-    .rd_row      (rb_rd_row),
-    .rd_vc       (rb_rd_vc),
-    .ram_nz      (rb_ram_nz_q),
-    .head        (rb_head_q),
-    .head_next   (rb_head_next),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lc_flush     (lc_flush),
+    .cn_req_valid (cn_req_valid),
+    .cn_req_vc    (cn_req_vc),
+    .cn_req_ready (cn_req_ready),
+    .rb_vc_avail  (rb_vc_avail),
+    .rb_rsp_valid (rb_rsp_valid),
+    .rb_rsp_vc    (rb_rsp_vc),
+    .rb_rsp_first (rb_rsp_first),
+    .rb_rsp_count (rb_rsp_count),
+    .wq_drop      (rb_wq_drop),
+    .wq_count     (rb_wq_count),
+    .unwritten    (rb_unwritten),
+    .tail_cnt     (rb_tail_cnt),
+    .wr_en        (rb_wr_en),
+    .wr_vc        (rb_wq_vc),
+    .wr_id        (rb_wr_id),
+    .wr_bank_oh   (rb_wr_bank_oh),
+    .rd_en        (rb_rd_en),
+    .rd_row       (rb_rd_row),
+    .rd_vc        (rb_rd_vc),
+    .ram_nz       (rb_ram_nz_q),
+    .head         (rb_head_q),
+    .head_next    (rb_head_next),
     .head_next_new(rb_head_next_new_q),
-    .last        (rb_last_q),
-    .ram_rows    (rb_ram_rows_q),
-    .ram_rows_inc(rb_ram_rows_inc_q),
-    .ram_rows_dec(rb_ram_rows_dec_q),
-    .free_count  (rb_free_count),
-    .occ         (rb_occ)
+    .last         (rb_last_q),
+    .ram_rows     (rb_ram_rows_q),
+    .ram_rows_inc (rb_ram_rows_inc_q),
+    .ram_rows_dec (rb_ram_rows_dec_q),
+    .free_count   (rb_free_count),
+    .occ          (rb_occ)
 );
 
 // Row-write queue stage checker
