@@ -16,7 +16,7 @@ module tbl_tx_srcq_chk #(
     input logic wr_fire,
     input logic [1:0] rd_pop,
     input logic desc_pop,
-    input logic desc_push,
+    input logic [CNT_W-1:0] desc_count_d,
     input logic [CNT_W-1:0] row_count_q,
     input logic [CNT_W-1:0] desc_count_q,
     input logic [1:0] msg_rows_q,
@@ -25,10 +25,17 @@ module tbl_tx_srcq_chk #(
     input logic [PTR_W-1:0] st_slot_q,
     input logic [PTR_W-1:0] rd_slot_q,
     input logic [PTR_W-1:0] rd_next_slot_q,
-    input logic [1:0] st_count_q,
-    input logic st_take,
+    input logic [2:0] st_count_q,
+    input logic [3:0] st_stored_q,
+    input logic [1:0] st_valid,
+    input logic [1:0] st_take,
     input logic wr_ready
 );
+
+  // Stage entries follow the row slots modulo four
+  initial begin
+    if (DEPTH % 4 != 0) $fatal(1, "source queue depth %0d is not a multiple of four", DEPTH);
+  end
 
   a_row_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -39,9 +46,16 @@ module tbl_tx_srcq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) CNT_W'(rd_pop) <= row_count_q)
   else $error("source queue read past its rows");
 
+  // At most two descriptors are counted in a cycle
+  int desc_push;
+  assign desc_push = 32'(desc_count_d) - 32'(desc_count_q) + 32'(desc_pop);
+
+  a_desc_push :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) desc_push >= 0 && desc_push <= 2)
+  else $error("descriptor count moved by %0d", desc_push);
+
   a_desc_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      desc_push |-> desc_count_q < CNT_W'(DEPTH) || desc_pop)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(desc_count_d) <= DEPTH)
   else $error("descriptor queue overflow");
 
   a_desc_underflow :
@@ -88,8 +102,8 @@ module tbl_tx_srcq_chk #(
 
   // Staged rows go to the row store in order, ahead of their fetch
   a_stage_count :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) st_count_q <= 2'd2)
-  else $error("more than two staged rows");
+  assert property (@(posedge clk) disable iff (!rst_n || flush) st_count_q <= 3'd4)
+  else $error("more than four staged rows");
 
   a_stage_slot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -97,8 +111,21 @@ module tbl_tx_srcq_chk #(
   else $error("staged rows out of step with the row slots");
 
   a_stage_take :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) st_take |-> st_count_q != 2'd0)
-  else $error("row store took a row from an empty stage");
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (st_take & ~st_valid) == 2'b00)
+  else $error("row store took a row that the stage did not offer");
+
+  // Only the second oldest staged row may be stored ahead of the stage's exit
+  a_stage_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      st_stored_q == '0 || (st_count_q >= 3'd2 &&
+      st_stored_q == 4'(1 << ((32'(st_slot_q) + 1) % 4))))
+  else $error("a staged row other than the second oldest is marked stored");
+
+  // Two staged rows leave together only when both are in the row store
+  a_desc_push_two :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      desc_push == 2 |-> st_count_q >= 3'd2)
+  else $error("two descriptors counted with fewer than two staged rows");
 
   // Only rows already in the row store are fetched
   a_fetch_stored :
@@ -129,7 +156,7 @@ bind tbl_tx_srcq tbl_tx_srcq_chk #(
     .wr_fire       (wr_fire),
     .rd_pop        (rd_pop),
     .desc_pop      (desc_pop),
-    .desc_push     (desc_push),
+    .desc_count_d  (desc_count_d),
     .row_count_q   (row_count_q),
     .desc_count_q  (desc_count_q),
     .msg_rows_q    (msg_rows_q),
@@ -139,5 +166,7 @@ bind tbl_tx_srcq tbl_tx_srcq_chk #(
     .rd_slot_q     (rd_slot_q),
     .rd_next_slot_q(rd_next_slot_q),
     .st_count_q    (st_count_q),
+    .st_stored_q   (st_stored_q),
+    .st_valid      (st_valid),
     .st_take       (st_take)
 );

@@ -69,11 +69,11 @@ module tbl_tx_packer #(
   wire [NSRC*16-1:0] next2_kinds;
   wire [NSRC*2-1:0] rd_pop;
 
-  wire [NSRC-1:0] st_valid;
-  wire [NSRC*1024-1:0] st_row;
-  wire [NSRC-1:0] st_take;
-  wire [NSRC*BANK_W-1:0] st_bank;
-  wire [NSRC*AW-1:0] st_addr;
+  wire [2*NSRC-1:0] st_valid;
+  wire [2*NSRC*1024-1:0] st_row;
+  wire [2*NSRC-1:0] st_take;
+  wire [2*NSRC*BANK_W-1:0] st_bank;
+  wire [2*NSRC*AW-1:0] st_addr;
   wire [NSRC*BANK_W-1:0] head_bank;
   wire [NSRC*AW-1:0] head_addr;
   wire [NSRC*BANK_W-1:0] next_bank;
@@ -107,14 +107,21 @@ module tbl_tx_packer #(
   wire [NSRC-1:0] desc_open;
 
   // Row slot s of source q sits in bank (s + q) mod NB at row q * BANK_ROWS + s / NB,
-  // so consecutive rows of a source fall in different banks
+  // so consecutive rows of a source fall in different banks. The row store takes
+  // staged rows in two lanes per source, lane 0 for the even banks and lane 1
+  // for the odd ones. An even slot of source q is in a bank of the parity of q.
   localparam integer ROW_PAD = AW - SLOT_W + BANK_W;
 
   // Source queues
   genvar gs;
   generate
     for (gs = 0; gs < NSRC; gs = gs + 1) begin : g_srcq
-      wire [SLOT_W-1:0] st_slot;
+      wire [1:0] slot_valid;
+      wire [1:0] slot_take;
+      wire [1023:0] even_row;
+      wire [1023:0] odd_row;
+      wire [SLOT_W-1:0] even_slot;
+      wire [SLOT_W-1:0] odd_slot;
       wire [SLOT_W-1:0] head_slot;
       wire [SLOT_W-1:0] next_slot;
       wire [SLOT_W-1:0] next2_slot;
@@ -123,9 +130,19 @@ module tbl_tx_packer #(
       localparam integer OFFSET = gs % NB;
       localparam [AW-1:0] SRC_BASE = BASE[AW-1:0];
       localparam [BANK_W-1:0] SRC_OFFSET = OFFSET[BANK_W-1:0];
+      localparam integer EVEN_LANE = 2 * gs + gs % 2;
+      localparam integer ODD_LANE = 2 * gs + 1 - gs % 2;
 
-      assign st_bank[BANK_W*gs+:BANK_W] = st_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign st_addr[AW*gs+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, st_slot[SLOT_W-1:BANK_W]};
+      // Route the even and odd slots to the lanes of their banks
+      assign st_valid[EVEN_LANE] = slot_valid[0];
+      assign st_valid[ODD_LANE] = slot_valid[1];
+      assign st_row[1024*EVEN_LANE+:1024] = even_row;
+      assign st_row[1024*ODD_LANE+:1024] = odd_row;
+      assign st_bank[BANK_W*EVEN_LANE+:BANK_W] = even_slot[BANK_W-1:0] + SRC_OFFSET;
+      assign st_bank[BANK_W*ODD_LANE+:BANK_W] = odd_slot[BANK_W-1:0] + SRC_OFFSET;
+      assign st_addr[AW*EVEN_LANE+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, even_slot[SLOT_W-1:BANK_W]};
+      assign st_addr[AW*ODD_LANE+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, odd_slot[SLOT_W-1:BANK_W]};
+      assign slot_take = {st_take[ODD_LANE], st_take[EVEN_LANE]};
       assign head_bank[BANK_W*gs+:BANK_W] = head_slot[BANK_W-1:0] + SRC_OFFSET;
       assign head_addr[AW*gs+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, head_slot[SLOT_W-1:BANK_W]};
       assign next_bank[BANK_W*gs+:BANK_W] = next_slot[BANK_W-1:0] + SRC_OFFSET;
@@ -147,10 +164,12 @@ module tbl_tx_packer #(
           .wr_nslots       (src_nslots[4*gs+:4]),
           .wr_hdr          (src_hdr[8*gs+:8]),
           .wr_eom          (src_eom[gs]),
-          .st_valid        (st_valid[gs]),
-          .st_row          (st_row[1024*gs+:1024]),
-          .st_slot         (st_slot),
-          .st_take         (st_take[gs]),
+          .st_valid        (slot_valid),
+          .st_even_row     (even_row),
+          .st_odd_row      (odd_row),
+          .st_even_slot    (even_slot),
+          .st_odd_slot     (odd_slot),
+          .st_take         (slot_take),
           .rd_pop          (rd_pop[2*gs+:2]),
           .rd_head_slot    (head_slot),
           .rd_head_kinds   (head_kinds[16*gs+:16]),

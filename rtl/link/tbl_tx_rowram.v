@@ -10,12 +10,12 @@ module tbl_tx_rowram #(
     input wire clk,
     input wire rst_n,
 
-    // Staged rows of the source queues
-    input wire [NSRC-1:0] st_valid,
-    input wire [NSRC*1024-1:0] st_row,
-    input wire [NSRC*BANK_W-1:0] st_bank,
-    input wire [NSRC*AW-1:0] st_addr,
-    output reg [NSRC-1:0] st_take,
+    // Staged rows of the source queues, lane 2q+p of source q for the banks of parity p
+    input wire [2*NSRC-1:0] st_valid,
+    input wire [2*NSRC*1024-1:0] st_row,
+    input wire [2*NSRC*BANK_W-1:0] st_bank,
+    input wire [2*NSRC*AW-1:0] st_addr,
+    output reg [2*NSRC-1:0] st_take,
 
     // Row fetches of the aligner
     input wire [NB-1:0] rd_busy,
@@ -47,7 +47,8 @@ module tbl_tx_rowram #(
 
   // Pick one staged row per bank, round robin from the last winner, in every bank
   // that no fetch reads in this cycle. Every candidate of a bank waits on the same
-  // busy bit, so the bit is applied after the pick and stays off the search.
+  // busy bit, so the bit is applied after the pick and stays off the search. A
+  // source offers a bank at most one row, from the lane of the bank's parity.
   reg [NSRC-1:0] last_q[0:NB-1];
   reg [NSRC-1:0] wr_pick[0:NB-1];
   reg [NB-1:0] wr_bank;
@@ -56,16 +57,16 @@ module tbl_tx_rowram #(
   reg [NSRC-1:0] wr_upto;
   integer b, s, d;
   always @(*) begin
-    st_take = {NSRC{1'b0}};
+    st_take = {2 * NSRC{1'b0}};
     for (b = 0; b < NB; b = b + 1) begin
       for (s = 0; s < NSRC; s = s + 1)
-      wr_cand[s] = st_valid[s] && st_bank[BANK_W*s+:BANK_W] == b[BANK_W-1:0];
+      wr_cand[s] = st_valid[2*s+b%2] && st_bank[BANK_W*(2*s+b%2)+:BANK_W] == b[BANK_W-1:0];
       wr_upto = last_q[b];
       for (d = 1; d < NSRC; d = d * 2) wr_upto = wr_upto | (wr_upto << d);
-      wr_after = wr_cand & ~wr_upto;
+      wr_after   = wr_cand & ~wr_upto;
       wr_pick[b] = ((|wr_after) ? first_one(wr_after) : first_one(wr_cand)) & {NSRC{~rd_busy[b]}};
       wr_bank[b] = (|wr_cand) & ~rd_busy[b];
-      st_take = st_take | wr_pick[b];
+      for (s = 0; s < NSRC; s = s + 1) st_take[2*s+b%2] = st_take[2*s+b%2] | wr_pick[b][s];
     end
   end
 
@@ -88,8 +89,8 @@ module tbl_tx_rowram #(
       wr_addr[gb] = {AW{1'b0}};
       for (gs = 0; gs < NSRC; gs = gs + 1) begin
         if (wr_pick[gb][gs]) begin
-          wr_row[gb]  = wr_row[gb] | st_row[1024*gs+:1024];
-          wr_addr[gb] = wr_addr[gb] | st_addr[AW*gs+:AW];
+          wr_row[gb]  = wr_row[gb] | st_row[1024*(2*gs+gb%2)+:1024];
+          wr_addr[gb] = wr_addr[gb] | st_addr[AW*(2*gs+gb%2)+:AW];
         end
       end
     end

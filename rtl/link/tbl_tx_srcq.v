@@ -17,11 +17,13 @@ module tbl_tx_srcq #(
     input wire [7:0] wr_hdr,
     input wire wr_eom,
 
-    // Staged row for the row store
-    output wire st_valid,
-    output wire [1023:0] st_row,
-    output wire [SLOT_W-1:0] st_slot,
-    input wire st_take,
+    // Staged rows for the row store, one of an even and one of an odd slot
+    output wire [1:0] st_valid,
+    output wire [1023:0] st_even_row,
+    output wire [1023:0] st_odd_row,
+    output wire [SLOT_W-1:0] st_even_slot,
+    output wire [SLOT_W-1:0] st_odd_slot,
+    input wire [1:0] st_take,
 
     // Row reads by the aligner
     input wire [1:0] rd_pop,
@@ -59,7 +61,6 @@ module tbl_tx_srcq #(
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer DESC_W = 16;
   localparam [PTR_W+1:0] DEPTH_PTR = DEPTH[PTR_W+1:0];
-  localparam [CNT_W-1:0] DEPTH_CNT = DEPTH[CNT_W-1:0];
 
   reg [15:0] kinds_mem[0:DEPTH-1];
   reg [DESC_W-1:0] desc_mem[0:DEPTH-1];
@@ -191,80 +192,173 @@ module tbl_tx_srcq #(
     end
   end
 
-  // Stage two rows ahead of the row store. A staged row waits for a bank that no
-  // fetch may read in that cycle; two entries keep one row a cycle flowing.
-  reg [1023:0] st_row_q[0:1];
-  reg [1:0] st_eom_q;
-  reg st_wr_q;
-  reg st_rd_q;
-  reg [1:0] st_count_q;
+  // Stage up to four rows ahead of the row store, each in the entry of its slot
+  // modulo four. The two oldest staged rows lie in consecutive slots, so in
+  // consecutive banks, and the row store may take either or both in a cycle.
+  // A row taken before the row ahead of it stays in its entry, marked as
+  // stored, until that row is taken too, so rows leave the stage in slot order.
+  reg [1023:0] st_row_q[0:3];
+  reg [3:0] st_eom_q;
+  reg [3:0] st_stored_q;
+  reg [PTR_W-1:0] st_next_slot_q;
+  reg [2:0] st_count_q;
 
   wire [DESC_W-1:0] desc_new = {wr_nslots, cur_rows, cur_charge, cur_slots};
+  wire [1:0] wr_entry = wr_slot_q[1:0];
 
   always @(posedge clk) begin
     if (wr_fire) begin
-      st_row_q[st_wr_q] <= wr_row;
-      st_eom_q[st_wr_q] <= wr_eom;
+      st_row_q[wr_entry] <= wr_row;
+      st_eom_q[wr_entry] <= wr_eom;
     end
   end
 
-  wire st_fire = st_take & (st_count_q != 2'd0) & ~flush;
-  wire [1:0] st_count_d = st_count_q + {1'b0, wr_fire} - {1'b0, st_fire};
+  // Offer the oldest row and the one behind it unless that is stored already
+  wire [1:0] old_entry = st_slot_q[1:0];
+  wire [1:0] young_entry = old_entry + 2'd1;
+  wire odd_first = st_slot_q[0];
+  wire old_valid = st_count_q != 3'd0;
+  wire young_staged = st_count_q > 3'd1;
+  wire young_valid = young_staged & ~st_stored_q[young_entry];
+
+  assign st_valid = odd_first ? {old_valid, young_valid} : {young_valid, old_valid};
+  assign st_even_row = st_row_q[{st_slot_q[1]^st_slot_q[0], 1'b0}];
+  assign st_odd_row = st_row_q[{st_slot_q[1], 1'b1}];
+  assign st_even_slot = odd_first ? st_next_slot_q : st_slot_q;
+  assign st_odd_slot = odd_first ? st_slot_q : st_next_slot_q;
+
+  // Retire the oldest row once taken, and the next with it once that is stored
+  wire take_old = (odd_first ? st_take[1] : st_take[0]) & old_valid & ~flush;
+  wire take_young = (odd_first ? st_take[0] : st_take[1]) & young_valid & ~flush;
+  wire young_stored = take_young | (young_staged & st_stored_q[young_entry]);
+  wire retire_two = take_old & young_stored;
+  wire [1:0] st_retire = {retire_two, take_old & ~young_stored};
+
+  // Form every outcome of the takes and fetches from registers, then select.
+  // The takes and fetches settle late in the cycle, behind the aligner's
+  // fetch and the row store's bank choice, so they only drive the selects.
+  wire [2:0] st_count_in = st_count_q + {2'b00, wr_fire};
+  wire [2:0] st_count_d = retire_two ? st_count_in - 3'd2 :
+      (take_old ? st_count_in - 3'd1 : st_count_in);
+  wire st_full_in = (st_count_q == 3'd4) | ((st_count_q == 3'd3) & wr_fire);
+  wire st_room = ~st_full_in | take_old;
+
+  wire [PTR_W-1:0] st_slot_1 = st_next_slot_q;
+  wire [PTR_W-1:0] st_slot_2 = ptr_add(st_slot_q, 2'd2);
+  wire [PTR_W-1:0] st_slot_3 = ptr_add(st_slot_q, 2'd3);
+  wire [PTR_W-1:0] st_slot_d = retire_two ? st_slot_2 : (take_old ? st_slot_1 : st_slot_q);
+  wire [PTR_W-1:0] st_next_slot_d = retire_two ? st_slot_3 :
+      (take_old ? st_slot_2 : st_next_slot_q);
 
   // Find the rows of the open message. They are the newest rows, so the staged
   // ones among them are the newest staged rows and the rest are in the bank.
   wire [PTR_W-1:0] open_first_slot = ptr_back(wr_slot_q, msg_rows_q);
-  wire [1:0] open_staged = (st_count_q < msg_rows_q) ? st_count_q : msg_rows_q;
+  wire [1:0] open_staged = (st_count_q < {1'b0, msg_rows_q}) ? st_count_q[1:0] : msg_rows_q;
+  wire [PTR_W-1:0] open_staged_slot = ptr_back(wr_slot_q, open_staged);
 
+  // Clear the stored marks at a flush. A kept row is then written again to the
+  // same slot, which also covers a row the row store takes in the flush cycle.
+  integer se;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_wr_q <= 1'b0;
-      st_rd_q <= 1'b0;
-      st_count_q <= 2'd0;
-    end else if (flush && keep_open) begin
-      // A kept row that the row store takes in the flush cycle stays staged
-      // and is written again later, to the same slot
-      st_rd_q <= st_wr_q ^ open_staged[0];
-      st_count_q <= open_staged;
-    end else if (flush) begin
-      st_wr_q <= 1'b0;
-      st_rd_q <= 1'b0;
-      st_count_q <= 2'd0;
-    end else begin
-      if (wr_fire) st_wr_q <= ~st_wr_q;
-      if (st_fire) st_rd_q <= ~st_rd_q;
-      st_count_q <= st_count_d;
+    if (!rst_n) st_stored_q <= 4'd0;
+    else if (flush) st_stored_q <= 4'd0;
+    else begin
+      for (se = 0; se < 4; se = se + 1) begin
+        if (st_retire != 2'd0 && se[1:0] == young_entry) st_stored_q[se] <= 1'b0;
+        else if (take_young && se[1:0] == young_entry) st_stored_q[se] <= 1'b1;
+      end
     end
   end
 
-  assign st_valid = st_count_q != 2'd0;
-  assign st_row   = st_row_q[st_rd_q];
-  assign st_slot  = st_slot_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_count_q <= 3'd0;
+    else if (flush && keep_open) st_count_q <= {1'b0, open_staged};
+    else if (flush) st_count_q <= 3'd0;
+    else st_count_q <= st_count_d;
+  end
 
   // Row slots and occupancy. A slot is taken when its row is accepted and freed when
   // the aligner fetches it.
-  wire [CNT_W-1:0] row_count_d = row_count_q + {{(CNT_W - 1) {1'b0}}, wr_fire} -
-      {{(CNT_W - 2) {1'b0}}, rd_pop};
+  wire [CNT_W-1:0] row_count_in = row_count_q + {{(CNT_W - 1) {1'b0}}, wr_fire};
+  reg [CNT_W-1:0] row_count_d;
+  reg row_room;
+  localparam [CNT_W-1:0] ONE_ROW = 1;
+  localparam [CNT_W-1:0] TWO_ROWS = 2;
+  localparam [CNT_W-1:0] THREE_ROWS = 3;
+  always @(*) begin
+    case (rd_pop)
+      2'd0: row_count_d = row_count_in;
+      2'd1: row_count_d = row_count_in - ONE_ROW;
+      2'd2: row_count_d = row_count_in - TWO_ROWS;
+      default: row_count_d = row_count_in - THREE_ROWS;
+    endcase
+  end
+
+  // Compare each outcome with the depth before the fetch selects one
+  wire [3:0] room_after_pop;
+  genvar rp;
+  generate
+    for (rp = 0; rp < 4; rp = rp + 1) begin : g_room
+      localparam integer LIMIT = DEPTH + rp;
+      localparam [CNT_W:0] ROOM_LIMIT = LIMIT[CNT_W:0];
+      assign room_after_pop[rp] = {1'b0, row_count_in} < ROOM_LIMIT;
+    end
+  endgenerate
+
+  always @(*) row_room = room_after_pop[rd_pop];
+
+  // Step the fetch pointers by each possible pop count
+  wire [PTR_W-1:0] rd_slot_3 = ptr_add(rd_slot_q, 2'd3);
+  wire [PTR_W-1:0] rd_slot_4 = ptr_add(rd_next_slot_q, 2'd3);
+  wire [PTR_W-1:0] rd_slot_5 = ptr_add(rd_next2_slot_q, 2'd3);
+  reg [PTR_W-1:0] rd_slot_d, rd_next_slot_d, rd_next2_slot_d;
+  always @(*) begin
+    case (rd_pop)
+      2'd0: begin
+        rd_slot_d = rd_slot_q;
+        rd_next_slot_d = rd_next_slot_q;
+        rd_next2_slot_d = rd_next2_slot_q;
+      end
+      2'd1: begin
+        rd_slot_d = rd_next_slot_q;
+        rd_next_slot_d = rd_next2_slot_q;
+        rd_next2_slot_d = rd_slot_3;
+      end
+      2'd2: begin
+        rd_slot_d = rd_next2_slot_q;
+        rd_next_slot_d = rd_slot_3;
+        rd_next2_slot_d = rd_slot_4;
+      end
+      default: begin
+        rd_slot_d = rd_slot_3;
+        rd_next_slot_d = rd_slot_4;
+        rd_next2_slot_d = rd_slot_5;
+      end
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_slot_q <= {PTR_W{1'b0}};
       st_slot_q <= {PTR_W{1'b0}};
+      st_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_slot_q <= {PTR_W{1'b0}};
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
       row_count_q <= {CNT_W{1'b0}};
       ready_q <= 1'b0;
     end else if (flush && keep_open) begin
-      st_slot_q <= ptr_back(wr_slot_q, open_staged);
+      st_slot_q <= open_staged_slot;
+      st_next_slot_q <= ptr_add(open_staged_slot, 2'd1);
       rd_slot_q <= open_first_slot;
       rd_next_slot_q <= ptr_add(open_first_slot, 2'd1);
       rd_next2_slot_q <= ptr_add(open_first_slot, 2'd2);
       row_count_q <= {{(CNT_W - 2) {1'b0}}, msg_rows_q};
-      ready_q <= open_staged != 2'd2;
+      ready_q <= 1'b1;
     end else if (flush) begin
       wr_slot_q <= {PTR_W{1'b0}};
       st_slot_q <= {PTR_W{1'b0}};
+      st_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_slot_q <= {PTR_W{1'b0}};
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
@@ -272,20 +366,25 @@ module tbl_tx_srcq #(
       ready_q <= 1'b1;
     end else begin
       wr_slot_q <= ptr_add(wr_slot_q, {1'b0, wr_fire});
-      st_slot_q <= ptr_add(st_slot_q, {1'b0, st_fire});
-      rd_slot_q <= ptr_add(rd_slot_q, rd_pop);
-      rd_next_slot_q <= ptr_add(rd_next_slot_q, rd_pop);
-      rd_next2_slot_q <= ptr_add(rd_next2_slot_q, rd_pop);
+      st_slot_q <= st_slot_d;
+      st_next_slot_q <= st_next_slot_d;
+      rd_slot_q <= rd_slot_d;
+      rd_next_slot_q <= rd_next_slot_d;
+      rd_next2_slot_q <= rd_next2_slot_d;
       row_count_q <= row_count_d;
-      ready_q <= (row_count_d < DEPTH_CNT) && (st_count_d != 2'd2);
+      ready_q <= row_room & st_room;
     end
   end
 
   // Write a descriptor as the last row of its message arrives, and count it
-  // once that row is in the row store. The write then stays off the path
-  // from the row store's bank choice.
+  // once that row and every row ahead of it are in the row store. The write
+  // then stays off the path from the row store's bank choice.
   wire desc_write = wr_fire & wr_eom;
-  wire desc_push = st_fire & st_eom_q[st_rd_q];
+  wire [CNT_W-1:0] desc_count_in = desc_count_q - {{(CNT_W - 1) {1'b0}}, desc_pop};
+  wire [CNT_W-1:0] desc_count_one = desc_count_in + {{(CNT_W - 1) {1'b0}}, st_eom_q[old_entry]};
+  wire [CNT_W-1:0] desc_count_two = desc_count_one + {{(CNT_W - 1) {1'b0}}, st_eom_q[young_entry]};
+  wire [CNT_W-1:0] desc_count_d = retire_two ? desc_count_two :
+      (take_old ? desc_count_one : desc_count_in);
 
   always @(posedge clk) begin
     if (desc_write) desc_mem[desc_wr_ptr_q] <= desc_new;
@@ -315,8 +414,7 @@ module tbl_tx_srcq #(
         desc_next_ptr_q <= desc_next2_ptr_q;
         desc_next2_ptr_q <= ptr_add(desc_next2_ptr_q, 2'd1);
       end
-      desc_count_q <= desc_count_q + {{(CNT_W - 1) {1'b0}}, desc_push} -
-          {{(CNT_W - 1) {1'b0}}, desc_pop};
+      desc_count_q <= desc_count_d;
     end
   end
 
@@ -372,6 +470,6 @@ module tbl_tx_srcq #(
     else took_q <= wr_fire;
   end
 
-  assign desc_open = took_q | (st_count_q != 2'd0);
+  assign desc_open = took_q | (st_count_q != 3'd0);
 
 endmodule

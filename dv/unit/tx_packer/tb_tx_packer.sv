@@ -279,6 +279,7 @@ module tb_tx_packer;
   // Statistics switch and the slots each source put into its queue
   bit stat_on = 1'b0;
   int stat_src_taken[NSRC];
+  int stat_src_rows[NSRC];
 
   // Source drivers. A source marked stop_mid halts after the first row of its
   // next message until the mark is cleared.
@@ -302,6 +303,7 @@ module tb_tx_packer;
     bit taken;
     for (int s = 0; s < NSRC; s++) begin
       taken = src_valid[s] && src_ready[s];
+      if (taken && stat_on) stat_src_rows[s]++;
       if (taken) begin
         if (src_eom[s]) begin
           if (stat_on) stat_src_taken[s] += drv_msg[s].total;
@@ -603,6 +605,7 @@ module tb_tx_packer;
     for (int s = 0; s < NSRC; s++) begin
       stat_src_slots[s] = 0;
       stat_src_taken[s] = 0;
+      stat_src_rows[s]  = 0;
     end
     stat_lat_min = 1 << 30;
     peak_sh = 0;
@@ -991,6 +994,103 @@ module tb_tx_packer;
     check(delivered_msgs > 0, "cap lowered: nothing delivered");
   endtask
 
+  // Stage corners of each source queue: a row stored ahead of the row before it,
+  // a flush meeting such a row, a flush keeping an open message while four rows
+  // are staged, a last row stored while a row ahead of it is still staged, and
+  // two descriptors counted in one cycle
+  int corner_early[NSRC];
+  int corner_flush_early[NSRC];
+  int corner_keep_full[NSRC];
+  int corner_held_eom[NSRC];
+  int corner_two_desc[NSRC];
+
+  for (genvar g = 0; g < NSRC; g++) begin : g_corner
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (dut.g_srcq[g].u_srcq.take_young && !dut.g_srcq[g].u_srcq.take_old) corner_early[g]++;
+        if (lc_flush && dut.g_srcq[g].u_srcq.st_stored_q != 4'd0) corner_flush_early[g]++;
+        if (lc_flush && dut.g_srcq[g].u_srcq.keep_open && dut.g_srcq[g].u_srcq.st_count_q == 3'd4)
+          corner_keep_full[g]++;
+        if (!lc_flush && dut.g_srcq[g].u_srcq.st_stored_q != 4'd0 &&
+            dut.g_srcq[g].u_srcq.st_eom_q[dut.g_srcq[g].u_srcq.young_entry])
+          corner_held_eom[g]++;
+        if (!lc_flush && 32'(dut.g_srcq[g].u_srcq.desc_count_d) ==
+            32'(dut.g_srcq[g].u_srcq.desc_count_q) - 32'(dut.g_srcq[g].u_srcq.desc_pop) + 2)
+          corner_two_desc[g]++;
+      end
+    end
+  end
+
+  function automatic int corner_sum(input int counts[NSRC]);
+    int total = 0;
+    for (int s = 0; s < NSRC; s++) total += counts[s];
+    return total;
+  endfunction
+
+  task automatic report_corners(input bit must_reach);
+    int early = corner_sum(corner_early);
+    int flush_early = corner_sum(corner_flush_early);
+    int keep_full = corner_sum(corner_keep_full);
+    int held_eom = corner_sum(corner_held_eom);
+    int two_desc = corner_sum(corner_two_desc);
+    $display(
+        "tb_tx_packer: stage: %0d rows stored ahead of the row before them, %0d flushes meeting one",
+        early, flush_early);
+    $display("tb_tx_packer: stage: %0d flushes keeping an open message with four rows staged",
+             keep_full);
+    $display(
+        "tb_tx_packer: stage: %0d cycles with a last row stored behind a staged row, %0d with two descriptors counted",
+        held_eom, two_desc);
+    if (must_reach) begin
+      check(early > 0, "no row was stored ahead of the row before it: case not reached");
+      check(flush_early > 0,
+            "no flush met a row stored ahead of the row before it: case not reached");
+      check(held_eom > 0, "no last row was stored behind a staged row: case not reached");
+      check(two_desc > 0, "no cycle counted two descriptors: case not reached");
+      if (KEEP_OPEN_MSG != 0)
+        check(keep_full > 0,
+              "no flush kept an open message with four rows staged: case not reached");
+    end
+  endtask
+
+  // A source of 10-slot messages at a weight share above what its stream
+  // carries, beside three busy sources of other VCs. Its share is then its
+  // stream's rate, one row a cycle, so its queue must take rows at that rate
+  // within the 3% that the shares allow.
+  task automatic run_row_rate();
+    bit [NSRC-1:0] on;
+    real rate;
+    set_pools(64, 7552, 7552);
+    ret_min = 20;
+    ret_max = 40;
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 100;
+    lc_up_toggle = 1'b0;
+    weight_toggle = 1'b0;
+    set_case("row rate, 10-slot", 9, 4, 0, 1, 2, 3, 255, 1, 1, 1, 1'b0, 2000, 20000);
+    on = apply_case_weights();
+    $display("tb_tx_packer: %s: VC weights %h, %0d-slot messages", case_name, vc_weight,
+             case_data_slots + 1);
+    fixed_len = case_data_slots;
+    set_traffic(MIX_FIXED, on);
+    run_phase(case_name, case_warm, case_window);
+    for (int i = 0; i < case_count; i++) begin
+      $display(
+          "tb_tx_packer: %s source %0d: %0d rows taken into its queue in %0d cycles (%0.3f a cycle)",
+          case_name, case_srcs[i], stat_src_rows[case_srcs[i]], case_window,
+          real'(stat_src_rows[case_srcs[i]]) / real'(case_window));
+    end
+    rate = real'(stat_src_rows[case_srcs[0]]) / real'(case_window);
+    check(rate >= 0.97, $sformatf(
+          "%s: source %0d takes %0.3f rows a cycle into its queue, under 97%% of one",
+          case_name,
+          case_srcs[0],
+          rate
+          ));
+    vc_weight = {8{8'd1}};
+  endtask
+
   int seed = 1;
   initial begin
     if ($value$plusargs("seed=%d", seed)) rng = rng ^ (64'(seed) * 64'h2545F4914F6CDD1D);
@@ -1010,6 +1110,13 @@ module tb_tx_packer;
 
     if ($test$plusargs("cap_lowered")) begin
       run_cap_lowered();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("row_rate")) begin
+      run_row_rate();
       $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
       if (errors > 0) $fatal(1);
       $finish;
@@ -1220,6 +1327,7 @@ module tb_tx_packer;
              GRANT_LEAD_ROWS, kept_msgs);
     if (KEEP_OPEN_MSG != 0)
       check(kept_msgs > 0, "no message was open at a flush: case not reached");
+    report_corners(1'b1);
     $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
     if (errors > 0) $fatal(1);
     $finish;
