@@ -18,6 +18,7 @@ module tbl_tx_srcq_chk #(
     input logic desc_pop,
     input logic [CNT_W-1:0] desc_count_d,
     input logic [CNT_W-1:0] row_count_q,
+    input logic [1:0] rd_pop_q,
     input logic [CNT_W-1:0] desc_count_q,
     input logic [1:0] msg_rows_q,
     input logic in_msg_q,
@@ -37,13 +38,20 @@ module tbl_tx_srcq_chk #(
     if (DEPTH % 4 != 0) $fatal(1, "source queue depth %0d is not a multiple of four", DEPTH);
   end
 
+  // The row count takes the last cycle's fetches a cycle late
+  int rows_held;
+  assign rows_held = 32'(row_count_q) - 32'(rd_pop_q);
+
+  a_row_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rows_held >= 0)
+  else $error("row count below the rows fetched in the last cycle");
+
   a_row_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      wr_fire |-> row_count_q < CNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || flush) wr_fire |-> rows_held < DEPTH)
   else $error("source queue written while full");
 
   a_row_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) CNT_W'(rd_pop) <= row_count_q)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(rd_pop) <= rows_held)
   else $error("source queue read past its rows");
 
   // At most two descriptors are counted in a cycle
@@ -63,7 +71,7 @@ module tbl_tx_srcq_chk #(
   else $error("descriptor popped from an empty queue");
 
   a_desc_rows :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) desc_count_q <= row_count_q)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(desc_count_q) <= rows_held)
   else $error("more complete messages than rows");
 
   // Source row rules
@@ -130,7 +138,7 @@ module tbl_tx_srcq_chk #(
   // Only rows already in the row store are fetched
   a_fetch_stored :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      32'(rd_pop) + 32'(st_count_q) <= 32'(row_count_q))
+      32'(rd_pop) + 32'(st_count_q) <= rows_held)
   else $error("row fetched before it reached the row store");
 
   a_ready_reset :
@@ -158,6 +166,7 @@ bind tbl_tx_srcq tbl_tx_srcq_chk #(
     .desc_pop      (desc_pop),
     .desc_count_d  (desc_count_d),
     .row_count_q   (row_count_q),
+    .rd_pop_q      (rd_pop_q),
     .desc_count_q  (desc_count_q),
     .msg_rows_q    (msg_rows_q),
     .in_msg_q      (in_msg_q),

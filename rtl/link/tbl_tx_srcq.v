@@ -61,6 +61,7 @@ module tbl_tx_srcq #(
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam integer DESC_W = 16;
   localparam [PTR_W+1:0] DEPTH_PTR = DEPTH[PTR_W+1:0];
+  localparam [CNT_W-1:0] DEPTH_CNT = DEPTH[CNT_W-1:0];
 
   reg [15:0] kinds_mem[0:DEPTH-1];
   reg [DESC_W-1:0] desc_mem[0:DEPTH-1];
@@ -234,21 +235,26 @@ module tbl_tx_srcq #(
   wire retire_two = take_old & young_stored;
   wire [1:0] st_retire = {retire_two, take_old & ~young_stored};
 
-  // Form every outcome of the takes and fetches from registers, then select.
-  // The takes and fetches settle late in the cycle, behind the aligner's
-  // fetch and the row store's bank choice, so they only drive the selects.
+  // Form every outcome of the takes from registers, then select. The takes
+  // settle late in the cycle, behind the aligner's fetch and the row store's
+  // bank choice, so they only drive AND-OR selects.
+  wire retire_none = ~take_old;
+  wire retire_one = take_old & ~young_stored;
+
   wire [2:0] st_count_in = st_count_q + {2'b00, wr_fire};
-  wire [2:0] st_count_d = retire_two ? st_count_in - 3'd2 :
-      (take_old ? st_count_in - 3'd1 : st_count_in);
+  wire [2:0] st_count_less_one = st_count_in - 3'd1;
+  wire [2:0] st_count_less_two = st_count_in - 3'd2;
+  wire [2:0] st_count_d = ({3{retire_none}} & st_count_in) |
+      ({3{retire_one}} & st_count_less_one) | ({3{retire_two}} & st_count_less_two);
   wire st_full_in = (st_count_q == 3'd4) | ((st_count_q == 3'd3) & wr_fire);
   wire st_room = ~st_full_in | take_old;
 
-  wire [PTR_W-1:0] st_slot_1 = st_next_slot_q;
   wire [PTR_W-1:0] st_slot_2 = ptr_add(st_slot_q, 2'd2);
   wire [PTR_W-1:0] st_slot_3 = ptr_add(st_slot_q, 2'd3);
-  wire [PTR_W-1:0] st_slot_d = retire_two ? st_slot_2 : (take_old ? st_slot_1 : st_slot_q);
-  wire [PTR_W-1:0] st_next_slot_d = retire_two ? st_slot_3 :
-      (take_old ? st_slot_2 : st_next_slot_q);
+  wire [PTR_W-1:0] st_slot_d = ({PTR_W{retire_none}} & st_slot_q) |
+      ({PTR_W{retire_one}} & st_next_slot_q) | ({PTR_W{retire_two}} & st_slot_2);
+  wire [PTR_W-1:0] st_next_slot_d = ({PTR_W{retire_none}} & st_next_slot_q) |
+      ({PTR_W{retire_one}} & st_slot_2) | ({PTR_W{retire_two}} & st_slot_3);
 
   // Find the rows of the open message. They are the newest rows, so the staged
   // ones among them are the newest staged rows and the rest are in the bank.
@@ -277,65 +283,34 @@ module tbl_tx_srcq #(
     else st_count_q <= st_count_d;
   end
 
-  // Row slots and occupancy. A slot is taken when its row is accepted and freed when
-  // the aligner fetches it.
-  wire [CNT_W-1:0] row_count_in = row_count_q + {{(CNT_W - 1) {1'b0}}, wr_fire};
-  reg [CNT_W-1:0] row_count_d;
-  reg row_room;
-  localparam [CNT_W-1:0] ONE_ROW = 1;
-  localparam [CNT_W-1:0] TWO_ROWS = 2;
-  localparam [CNT_W-1:0] THREE_ROWS = 3;
-  always @(*) begin
-    case (rd_pop)
-      2'd0: row_count_d = row_count_in;
-      2'd1: row_count_d = row_count_in - ONE_ROW;
-      2'd2: row_count_d = row_count_in - TWO_ROWS;
-      default: row_count_d = row_count_in - THREE_ROWS;
-    endcase
-  end
-
-  // Compare each outcome with the depth before the fetch selects one
-  wire [3:0] room_after_pop;
-  genvar rp;
-  generate
-    for (rp = 0; rp < 4; rp = rp + 1) begin : g_room
-      localparam integer LIMIT = DEPTH + rp;
-      localparam [CNT_W:0] ROOM_LIMIT = LIMIT[CNT_W:0];
-      assign room_after_pop[rp] = {1'b0, row_count_in} < ROOM_LIMIT;
-    end
-  endgenerate
-
-  always @(*) row_room = room_after_pop[rd_pop];
+  // Row slots and occupancy. A slot is taken when its row is accepted and freed
+  // when the aligner fetches it. The fetch settles late in the cycle, so the
+  // count takes the fetched rows a cycle later from a register, and a freed
+  // slot reaches ready one cycle after its fetch.
+  reg [1:0] rd_pop_q;
+  wire [CNT_W-1:0] row_count_d = row_count_q + {{(CNT_W - 1) {1'b0}}, wr_fire} -
+      {{(CNT_W - 2) {1'b0}}, rd_pop_q};
+  wire row_room = row_count_d < DEPTH_CNT;
 
   // Step the fetch pointers by each possible pop count
+  wire [3:0] pop_is;
+  assign pop_is[0] = rd_pop == 2'd0;
+  assign pop_is[1] = rd_pop == 2'd1;
+  assign pop_is[2] = rd_pop == 2'd2;
+  assign pop_is[3] = rd_pop == 2'd3;
+
   wire [PTR_W-1:0] rd_slot_3 = ptr_add(rd_slot_q, 2'd3);
   wire [PTR_W-1:0] rd_slot_4 = ptr_add(rd_next_slot_q, 2'd3);
   wire [PTR_W-1:0] rd_slot_5 = ptr_add(rd_next2_slot_q, 2'd3);
-  reg [PTR_W-1:0] rd_slot_d, rd_next_slot_d, rd_next2_slot_d;
-  always @(*) begin
-    case (rd_pop)
-      2'd0: begin
-        rd_slot_d = rd_slot_q;
-        rd_next_slot_d = rd_next_slot_q;
-        rd_next2_slot_d = rd_next2_slot_q;
-      end
-      2'd1: begin
-        rd_slot_d = rd_next_slot_q;
-        rd_next_slot_d = rd_next2_slot_q;
-        rd_next2_slot_d = rd_slot_3;
-      end
-      2'd2: begin
-        rd_slot_d = rd_next2_slot_q;
-        rd_next_slot_d = rd_slot_3;
-        rd_next2_slot_d = rd_slot_4;
-      end
-      default: begin
-        rd_slot_d = rd_slot_3;
-        rd_next_slot_d = rd_slot_4;
-        rd_next2_slot_d = rd_slot_5;
-      end
-    endcase
-  end
+  wire [PTR_W-1:0] rd_slot_d = ({PTR_W{pop_is[0]}} & rd_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_next_slot_q) | ({PTR_W{pop_is[2]}} & rd_next2_slot_q) |
+      ({PTR_W{pop_is[3]}} & rd_slot_3);
+  wire [PTR_W-1:0] rd_next_slot_d = ({PTR_W{pop_is[0]}} & rd_next_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_next2_slot_q) | ({PTR_W{pop_is[2]}} & rd_slot_3) |
+      ({PTR_W{pop_is[3]}} & rd_slot_4);
+  wire [PTR_W-1:0] rd_next2_slot_d = ({PTR_W{pop_is[0]}} & rd_next2_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_slot_3) | ({PTR_W{pop_is[2]}} & rd_slot_4) |
+      ({PTR_W{pop_is[3]}} & rd_slot_5);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +321,7 @@ module tbl_tx_srcq #(
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
       row_count_q <= {CNT_W{1'b0}};
+      rd_pop_q <= 2'd0;
       ready_q <= 1'b0;
     end else if (flush && keep_open) begin
       st_slot_q <= open_staged_slot;
@@ -354,6 +330,7 @@ module tbl_tx_srcq #(
       rd_next_slot_q <= ptr_add(open_first_slot, 2'd1);
       rd_next2_slot_q <= ptr_add(open_first_slot, 2'd2);
       row_count_q <= {{(CNT_W - 2) {1'b0}}, msg_rows_q};
+      rd_pop_q <= 2'd0;
       ready_q <= 1'b1;
     end else if (flush) begin
       wr_slot_q <= {PTR_W{1'b0}};
@@ -363,6 +340,7 @@ module tbl_tx_srcq #(
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
       row_count_q <= {CNT_W{1'b0}};
+      rd_pop_q <= 2'd0;
       ready_q <= 1'b1;
     end else begin
       wr_slot_q <= ptr_add(wr_slot_q, {1'b0, wr_fire});
@@ -372,6 +350,7 @@ module tbl_tx_srcq #(
       rd_next_slot_q <= rd_next_slot_d;
       rd_next2_slot_q <= rd_next2_slot_d;
       row_count_q <= row_count_d;
+      rd_pop_q <= rd_pop;
       ready_q <= row_room & st_room;
     end
   end
@@ -383,8 +362,8 @@ module tbl_tx_srcq #(
   wire [CNT_W-1:0] desc_count_in = desc_count_q - {{(CNT_W - 1) {1'b0}}, desc_pop};
   wire [CNT_W-1:0] desc_count_one = desc_count_in + {{(CNT_W - 1) {1'b0}}, st_eom_q[old_entry]};
   wire [CNT_W-1:0] desc_count_two = desc_count_one + {{(CNT_W - 1) {1'b0}}, st_eom_q[young_entry]};
-  wire [CNT_W-1:0] desc_count_d = retire_two ? desc_count_two :
-      (take_old ? desc_count_one : desc_count_in);
+  wire [CNT_W-1:0] desc_count_d = ({CNT_W{retire_none}} & desc_count_in) |
+      ({CNT_W{retire_one}} & desc_count_one) | ({CNT_W{retire_two}} & desc_count_two);
 
   always @(posedge clk) begin
     if (desc_write) desc_mem[desc_wr_ptr_q] <= desc_new;

@@ -1003,8 +1003,11 @@ module tb_tx_packer;
   int corner_keep_full[NSRC];
   int corner_held_eom[NSRC];
   int corner_two_desc[NSRC];
+  logic [NSRC-1:0] stage_full_open;
 
   for (genvar g = 0; g < NSRC; g++) begin : g_corner
+    assign stage_full_open[g] = dut.g_srcq[g].u_srcq.st_count_q == 3'd4 &&
+        dut.g_srcq[g].u_srcq.in_msg_q;
     always @(posedge clk) begin
       if (rst_n) begin
         if (dut.g_srcq[g].u_srcq.take_young && !dut.g_srcq[g].u_srcq.take_old) corner_early[g]++;
@@ -1320,6 +1323,26 @@ module tb_tx_packer;
       end else do_reset(rnd_range(1, 4));
       run_phase($sformatf("after %s %0d", (i % 2 == 0) ? "flush" : "reset", i), 0, 1500);
     end
+
+    // Flush while a source holds four staged rows and the first rows of an open
+    // message, every source streaming 17-slot messages
+    set_pools(64, 7552, 7552);
+    ret_min   = 1;
+    ret_max   = 30;
+    ready_pct = 100;
+    valid_pct = 100;
+    set_traffic(MIX_W17, {NSRC{1'b1}});
+    for (int i = 0; i < 4; i++) begin
+      for (int t = 0; t < 4000; t++) begin
+        @(negedge clk);
+        if (stage_full_open != '0) break;
+      end
+      $display("tb_tx_packer: flush with staged rows %b full behind an open message at cycle %0d",
+               stage_full_open, cycle);
+      do_flush();
+      repeat (rnd_range(20, 200)) @(posedge clk);
+    end
+    run_phase("after flushes with four rows staged", 0, 1500);
 
     $display("tb_tx_packer: %0d messages accepted, %0d delivered, %0d debits, %0d partial flits",
              accepted_msgs, delivered_msgs, debits_seen, partial_flits);
