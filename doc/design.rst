@@ -69,13 +69,31 @@ VCs 4 to 7. The switch build has one source per VC.
 Each source owns 16 row slots in a row store of eight single-port banks
 (``TBL_SQ_ROWS``, ``TBL_SQ_BANKS``). Slot s of source q is placed in bank
 (s + q) mod 8, so the two consecutive rows of a source that the aligner reads in
-one cycle are always in different banks. An accepted row first enters a
-two-row stage in flops and is written to its bank in a cycle in which no fetch
-can read that bank. Each bank takes one staged row per cycle, chosen round robin
-over the sources. A message becomes eligible once its last row is in the bank,
-and only the descriptors, the slot kinds and the pointers stay in flops. The
-descriptor is written as the last row arrives and counted once that row reaches
-its bank, so the descriptor write does not wait for the bank choice.
+one cycle are always in different banks. An accepted row first enters a stage
+of four rows in flops, in the entry of its slot modulo four, and is written to
+its bank in a cycle in which no fetch reads that bank. The depth of a source
+queue must therefore be a multiple of four. Each source offers its two oldest
+staged rows, which lie in consecutive banks, one of even and one of odd
+parity. Each bank takes one staged row per cycle, chosen round robin over the
+sources, so the row store can take both rows of a source in one cycle, in
+either order. A stage that fell behind while the fetch held its banks then
+catches up at up to two rows per cycle, while the source adds at most one. A
+source is ready while its slots and its stage have room for one more row.
+
+A row written before the row ahead of it stays in its stage entry, marked as
+stored, until that row is written too, so rows leave the stage in slot order
+and the fetch never sees a gap. A message becomes eligible once its last row
+and every row ahead of it are in the bank, so two messages of one source can
+become eligible in the same cycle. Only the descriptors, the slot kinds and
+the pointers stay in flops. The descriptor is written as the last row arrives
+and counted once it is eligible, so the descriptor write does not wait for the
+bank choice.
+
+The takes of the row store and the fetches of the aligner settle late in the
+cycle. The source queue therefore forms each possible next value of its stage
+count, pointers and descriptor count from registers, and the takes and
+fetches only select among them. The row count takes the fetched rows a cycle
+late, so a freed slot counts toward ready one cycle after its fetch.
 
 The arbiter works from registered credit levels. For the message each source
 offers in the next cycle it keeps one bit per pool and cap that says whether
@@ -398,8 +416,10 @@ emptied the buffer. A beat held on the stream output is not withdrawn.
 The switch-port source queues are built with ``KEEP_OPEN_MSG`` set. At a flush
 such a queue keeps the one or two rows of a message whose last row has not
 arrived, and holds ``wr_ready`` low in the flush cycle, so the rest of the
-message can follow in the new session. The endpoint's queues drop those rows,
-because its bridges restart the message themselves.
+message can follow in the new session. Kept rows that are still staged lose
+their stored marks and are written again to the same slots, which also covers
+a row that the row store takes in the flush cycle. The endpoint's queues drop
+those rows, because its bridges restart the message themselves.
 
 Credits
 -------
@@ -1036,51 +1056,29 @@ so it should be registered after little further logic.
 Proposed changes
 ----------------
 
-The two changes below are drafts for review. Neither is built, and every
-figure and rule elsewhere on this page still describes the design as it is.
+The change below is a draft for review. It is not built, and every figure and
+rule elsewhere on this page still describes the design as it is.
 
-Two rows per cycle into a source queue
+A second row lane for response sources
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A source queue takes at most one row per cycle, and its stage drains at most
-one row per cycle into the row store. Both limits fall short of the link in two
-cases:
+A source queue takes at most one row per cycle. A response source sends one
+row per cycle, and a group of 19 slots or less ends in a part row. One class of
+128-byte reads then gets 62% and one class of 256-byte reads 66% of the link
+(``axi_in``), where line rate needs 7.5 slots per cycle. The stage and the row
+store already drain two rows of a source per cycle.
 
-- A response source sends one row per cycle, and a group of 19 slots or less
-  ends in a part row. One class of 128-byte reads then gets 62% and one class
-  of 256-byte reads 66% of the link (``axi_in``), where line rate needs 7.5
-  slots per cycle.
-- In the switch build a staged row waits while the fetch reads its bank or
-  another source wins the bank. The stage can never drain faster than it
-  fills, so a VC that stalls once stays behind, and while its stage is full
-  the VC loses its turn. Under weights 1:1:2:4 the shares are then 21.33,
-  18.87, 20.11 and 39.68% (``sw_uc4_weights``), because the VCs beside it
-  borrow down to the deficit floor and share the rest equally.
+The change gives a response source a second row lane (``src_valid2``,
+``src_row2``, ``src_nslots2``, ``src_hdr2``). The second row is valid only with
+the first, belongs to the same entry and follows it in slot order, so at most
+one entry ends per cycle and at most one descriptor is written. The emitter
+fills the second lane from the same image with a second shifter, so a group of
+three rows leaves in two cycles: 9 slots per cycle for 128-byte reads and 8.5
+for 256-byte reads. A source with the second lane is ready while its stage and
+its slots have room for two rows.
 
-The change lets a source queue take two rows per cycle and lets the row store
-drain two staged rows of one source per cycle:
-
-- A response source gets a second row lane (``src_valid2``, ``src_row2``,
-  ``src_nslots2``, ``src_hdr2``). The second row is valid only with the first,
-  belongs to the same entry and follows it in slot order, so at most one entry
-  ends per cycle and at most one descriptor is written. The emitter fills the
-  second lane from the same image with a second shifter, so a group of three
-  rows leaves in two cycles: 9 slots per cycle for 128-byte reads and 8.5 for
-  256-byte reads.
-- The stage holds four rows. A source is ready while the stage and the slots
-  have room for two rows. The two oldest staged rows of a source sit in
-  consecutive banks, so each of them is a candidate of its own bank, and the
-  row store may take both in one cycle, in either order.
-- A staged row that is written stays in its stage entry until every older row
-  is written, so the slot order seen by the fetch does not change. A
-  descriptor is counted once its last row and every row before it are in the
-  row store, which may count two descriptors in one cycle.
-
-The cases a reviewer should work are a flush while the second of two staged
-rows is written but the first is not, a kept open message (``KEEP_OPEN_MSG``)
-across a flush with four staged rows, a two-row write into a queue with
-exactly two free slots, and a fetch of a row whose older neighbour is still
-staged. The targets are those of the requirements: each share within 3% under
-weights 1:1:2:4 over 100,000 cycles (``sw_uc4_weights``), and at least 90% of
-the return link for reads of one size (64, 128 and 256 B) from one port in one
-class at L = 200.
+The case a reviewer should work is a two-row write into a queue with exactly
+two free slots, beside a one-row write into a queue with one free slot, which
+waits because ready needs room for two rows. The target is that of the
+requirements: at least 90% of the return link for reads of one size (64, 128
+and 256 B) from one port in one class at L = 200.

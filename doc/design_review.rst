@@ -569,9 +569,11 @@ Review of the two-row source queue
 ----------------------------------
 
 The reviewed change is the drafted source queue that takes two rows per cycle
-and drains two staged rows of one source per cycle (``design.rst``, proposed
-changes). The review showed no fault. The change is not built, so none of the
-cases below has a test yet.
+and drains two staged rows of one source per cycle. The review showed no
+fault. The stage of four rows and the row store's two takes per source are
+built. The second row lane of the response sources is not built, so S3 has no
+test yet. The packer unit tests count each built case and fail when one is
+not reached.
 
 .. list-table::
    :header-rows: 1
@@ -587,33 +589,36 @@ cases below has a test yet.
        not. The written row's slot must be freed with the queue, and no
        descriptor counted.
      - none
-     - To be checked when the change is built.
-     - not built
+     - None needed. The flush clears the stored marks with the stage.
+     - ``tx_packer``, ``tx_packer_switch``
    * - S2
      - A kept open message (``KEEP_OPEN_MSG``) across a flush with four staged
        rows.
      - none
-     - To be checked when the change is built.
-     - not built
+     - None needed. Kept rows that are still staged are written again to
+       their slots.
+     - ``tx_packer_switch``
    * - S3
      - A two-row write into a queue with two free slots, and a one-row write
        into a queue with one free slot, which waits because ready needs room
        for two rows. A queue of odd depth must not deadlock.
      - none
-     - To be checked when the change is built.
+     - To be checked when the second lane is built.
      - not built
    * - S4
      - A fetch of a row whose older neighbour is still staged. The descriptor
        must not count until every older row is in the row store.
      - none
-     - To be checked when the change is built.
-     - not built
+     - None needed. A stored row stays in the stage until every older row
+       is written, and its descriptor counts only then.
+     - ``tx_packer``, ``tx_packer_switch`` (a last row stored behind a staged
+       row, and the source queue checker's fetch check)
    * - S5
      - Two descriptors counted in one cycle reach the arbiter's head, next and
        second-next descriptors.
      - none
-     - To be checked when the change is built.
-     - not built
+     - None needed.
+     - ``tx_packer``, ``tx_packer_switch``
 
 Review of three packer changes
 ------------------------------
