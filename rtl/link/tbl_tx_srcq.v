@@ -355,10 +355,23 @@ module tbl_tx_srcq #(
     end
   end
 
-  // Write a descriptor as the last row of its message arrives, and count it
-  // once that row and every row ahead of it are in the row store. The write
-  // then stays off the path from the row store's bank choice.
+  // Count a descriptor once its last row and every row ahead of it are in the
+  // row store. The descriptor is registered as its last row arrives and written
+  // a cycle later, which is still no later than it can be counted, so the
+  // header decode and the sums of the source's row stay off the memory write.
   wire desc_write = wr_fire & wr_eom;
+  reg desc_write_q;
+  reg [DESC_W-1:0] desc_new_q;
+
+  always @(posedge clk) begin
+    if (desc_write) desc_new_q <= desc_new;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_write_q <= 1'b0;
+    else desc_write_q <= desc_write;
+  end
+
   wire [CNT_W-1:0] desc_count_in = desc_count_q - {{(CNT_W - 1) {1'b0}}, desc_pop};
   wire [CNT_W-1:0] desc_count_one = desc_count_in + {{(CNT_W - 1) {1'b0}}, st_eom_q[old_entry]};
   wire [CNT_W-1:0] desc_count_two = desc_count_one + {{(CNT_W - 1) {1'b0}}, st_eom_q[young_entry]};
@@ -366,7 +379,7 @@ module tbl_tx_srcq #(
       ({CNT_W{retire_one}} & desc_count_one) | ({CNT_W{retire_two}} & desc_count_two);
 
   always @(posedge clk) begin
-    if (desc_write) desc_mem[desc_wr_ptr_q] <= desc_new;
+    if (desc_write_q) desc_mem[desc_wr_ptr_q] <= desc_new_q;
   end
 
   // Keep three read pointers, so the three oldest descriptors are read from registers
@@ -387,7 +400,7 @@ module tbl_tx_srcq #(
       desc_next2_ptr_q <= THIRD_PTR;
       desc_count_q <= {CNT_W{1'b0}};
     end else begin
-      desc_wr_ptr_q <= ptr_add(desc_wr_ptr_q, {1'b0, desc_write});
+      desc_wr_ptr_q <= ptr_add(desc_wr_ptr_q, {1'b0, desc_write_q});
       if (desc_pop) begin
         desc_rd_ptr_q <= desc_next_ptr_q;
         desc_next_ptr_q <= desc_next2_ptr_q;
