@@ -85,9 +85,10 @@ stored, until that row is written too, so rows leave the stage in slot order
 and the fetch never sees a gap. A message becomes eligible once its last row
 and every row ahead of it are in the bank, so two messages of one source can
 become eligible in the same cycle. Only the descriptors, the slot kinds and
-the pointers stay in flops. The descriptor is written as the last row arrives
-and counted once it is eligible, so the descriptor write does not wait for the
-bank choice.
+the pointers stay in flops. The descriptor is registered as the last row
+arrives and written a cycle later, no later than it can be counted, so the
+descriptor write waits neither for the bank choice nor on the source's header
+decode.
 
 The takes of the row store and the fetches of the aligner settle late in the
 cycle. The source queue therefore forms each possible next value of its stage

@@ -130,17 +130,17 @@ link.
 | standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.12% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 448 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 98.78 / 98.92% |
-| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 99.08 / 98.52% |
-| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.10 / 72.43% |
-| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.82 to 103.05% |
-| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 21.33, 18.87, 20.11, 39.68% |
-| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.20 to 0.23%, 249 cycles |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 98.92 / 98.88% |
+| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 99.01 / 98.62% |
+| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.10 / 72.50% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.80 to 103.37% |
+| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.59, 25.18, 49.79% |
+| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.18 to 0.23%, 249 cycles |
 | VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 25.00% |
-| VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 25.31, 50.10, 12.72, 11.87% |
+| VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 26.62, 53.36, 13.35, 6.67% |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 99.80% |
-| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on 6 of 7 seeds; on `_s4` VC 0 35.17% against 21.70%, VC 6 34.42% against 43.40%, VC 2 17.20% against 21.70% |
-| flit capacity used in the same tests | >= 90% | 83.49 to 99.81%, missed on `_s4` (84.22%) and `_s36` (83.49%) |
+| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on all 7 seeds |
+| flit capacity used in the same tests | >= 90% | 96.58 to 99.81% |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
@@ -176,7 +176,7 @@ them without failing.
   message in about half of the cycles in which messages wait, and the fetch
   and emit stages are short for the rest.
 - Lossy throughput is 76.74 / 73.43% at L = 200 and 60.96 / 59.89% at
-  L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.10 / 72.43% in the
+  L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.10 / 72.50% in the
   switch build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate
   bounds it at 82.64% and 70.42%, which the tests print beside it.
 - With one class stalled at HBM, three shares are below 95% at each latency
@@ -194,25 +194,20 @@ them without failing.
   53.30% at port weights 4:8:16:32 in `weight_ratio_ports`) except
   `weight_ratio_vcs` (21.96, 27.54, 25.42, 25.08% against 6.67, 13.33, 26.67,
   53.33% at VC weights 4:8:16:32, while the far side's shared pool runs full
-  and 12.66% of the slots wait for credit; not analysed). Two causes remain
-  in the switch build. A stream of 10-slot or 17-slot messages beside other
-  busy sources puts only about 0.75 rows a cycle into its source queue,
-  because its staged rows wait on row-store banks that the fetch reads, so
-  it cannot take more than about half the link (weights 3:2 give 50.00 and
-  50.00%, `sw_weight_3_2`; 100:200:50:25 give 25.31, 50.10, 12.72, 11.87%,
-  `sw_weight_100_200_50_25`). And the VCs that borrow beside a positive VC
-  that cannot use its share end at the deficit floor, where they share by
-  turns whatever their weights (design review V5): 1:1:2:4 gives 21.33,
-  18.87, 20.11 and 39.68% (`sw_uc4_weights`, 14.70, 14.95, 29.69, 40.65%
-  under the earlier rule), and one seed of the random-weight tests misses
-  (`sw_share_random_s4`). The drafted two-row source queue in
-  `doc/design.rst` addresses the first cause; no fix of the second was found.
+  and 12.66% of the slots wait for credit; not analysed). Every switch
+  weight test meets its shares (for example 60.00 and 40.00% at 3:2 in
+  `sw_weight_3_2`). In the switch packer unit test the VCs that borrow
+  beside a positive VC that cannot use its share still end at the deficit
+  floor, where they share by turns whatever their weights (design review
+  V5): at 128:1:2 with 5-slot messages the two borrowers share the rest
+  50.18 and 49.82% against 1:2 (`tx_packer_switch_weights`). No fix of this
+  was found.
   The packer unit test with read-heavy random traffic gives the weight-4 port
   37 to 46% against 50% (design review P3).
 - One class of 128 B or 256 B reads fills 80% and 76% of the return link
   from four ports (`read_stream_128_four_ports`, `_256_four_ports`), and 62%
   and 66% at the inbound bridge alone (`axi_in`), because a response source
-  takes one row per cycle. A source queue that takes two rows per cycle is
+  takes one row per cycle. A second row lane for response sources is
   drafted and reviewed in `doc/design.rst` but not built. One requesting port
   cannot fill the return link at all: a 512-bit port takes one R beat a cycle
   and holds 256 read tags, so `read_stream_64`, `_128` and `_256` fail by
