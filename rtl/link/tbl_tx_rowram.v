@@ -47,9 +47,11 @@ module tbl_tx_rowram #(
 
   // Pick one staged row per bank, round robin from the last winner, in every bank
   // that no fetch reads in this cycle. Every candidate of a bank waits on the same
-  // busy bit, so the bit is applied after the pick and stays off the search. A
-  // source offers a bank at most one row, from the lane of the bank's parity.
+  // busy bit, so the bit is applied after the pick and stays off the search, and
+  // the row and address gather use the pick before it. A source offers a bank
+  // at most one row, from the lane of the bank's parity.
   reg [NSRC-1:0] last_q[0:NB-1];
+  reg [NSRC-1:0] wr_sel[0:NB-1];
   reg [NSRC-1:0] wr_pick[0:NB-1];
   reg [NB-1:0] wr_bank;
   reg [NSRC-1:0] wr_cand;
@@ -64,7 +66,8 @@ module tbl_tx_rowram #(
       wr_upto = last_q[b];
       for (d = 1; d < NSRC; d = d * 2) wr_upto = wr_upto | (wr_upto << d);
       wr_after   = wr_cand & ~wr_upto;
-      wr_pick[b] = ((|wr_after) ? first_one(wr_after) : first_one(wr_cand)) & {NSRC{~rd_busy[b]}};
+      wr_sel[b]  = (|wr_after) ? first_one(wr_after) : first_one(wr_cand);
+      wr_pick[b] = wr_sel[b] & {NSRC{~rd_busy[b]}};
       wr_bank[b] = (|wr_cand) & ~rd_busy[b];
       for (s = 0; s < NSRC; s = s + 1) st_take[2*s+b%2] = st_take[2*s+b%2] | wr_pick[b][s];
     end
@@ -75,7 +78,7 @@ module tbl_tx_rowram #(
     if (!rst_n) begin
       for (r = 0; r < NB; r = r + 1) last_q[r] <= {NSRC{1'b0}};
     end else begin
-      for (r = 0; r < NB; r = r + 1) if (wr_bank[r]) last_q[r] <= wr_pick[r];
+      for (r = 0; r < NB; r = r + 1) if (wr_bank[r]) last_q[r] <= wr_sel[r];
     end
   end
 
@@ -88,7 +91,7 @@ module tbl_tx_rowram #(
       wr_row[gb]  = {1024{1'b0}};
       wr_addr[gb] = {AW{1'b0}};
       for (gs = 0; gs < NSRC; gs = gs + 1) begin
-        if (wr_pick[gb][gs]) begin
+        if (wr_sel[gb][gs]) begin
           wr_row[gb]  = wr_row[gb] | st_row[1024*(2*gs+gb%2)+:1024];
           wr_addr[gb] = wr_addr[gb] | st_addr[AW*(2*gs+gb%2)+:AW];
         end

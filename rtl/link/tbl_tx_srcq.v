@@ -233,28 +233,76 @@ module tbl_tx_srcq #(
   wire take_young = (odd_first ? st_take[0] : st_take[1]) & young_valid & ~flush;
   wire young_stored = take_young | (young_staged & st_stored_q[young_entry]);
   wire retire_two = take_old & young_stored;
-  wire [1:0] st_retire = {retire_two, take_old & ~young_stored};
 
-  // Form every outcome of the takes from registers, then select. The takes
-  // settle late in the cycle, behind the aligner's fetch and the row store's
-  // bank choice, so they only drive AND-OR selects.
+  // Form the next stage state for each pair of takes from registers, then let
+  // the takes select one. The takes settle late in the cycle, behind the
+  // aligner's fetch and the row store's bank choice.
   wire retire_none = ~take_old;
   wire retire_one = take_old & ~young_stored;
 
   wire [2:0] st_count_in = st_count_q + {2'b00, wr_fire};
-  wire [2:0] st_count_less_one = st_count_in - 3'd1;
-  wire [2:0] st_count_less_two = st_count_in - 3'd2;
-  wire [2:0] st_count_d = ({3{retire_none}} & st_count_in) |
-      ({3{retire_one}} & st_count_less_one) | ({3{retire_two}} & st_count_less_two);
   wire st_full_in = (st_count_q == 3'd4) | ((st_count_q == 3'd3) & wr_fire);
-  wire st_room = ~st_full_in | take_old;
-
   wire [PTR_W-1:0] st_slot_2 = ptr_add(st_slot_q, 2'd2);
   wire [PTR_W-1:0] st_slot_3 = ptr_add(st_slot_q, 2'd3);
-  wire [PTR_W-1:0] st_slot_d = ({PTR_W{retire_none}} & st_slot_q) |
-      ({PTR_W{retire_one}} & st_next_slot_q) | ({PTR_W{retire_two}} & st_slot_2);
-  wire [PTR_W-1:0] st_next_slot_d = ({PTR_W{retire_none}} & st_next_slot_q) |
-      ({PTR_W{retire_one}} & st_slot_2) | ({PTR_W{retire_two}} & st_slot_3);
+  wire [3:0] young_mask = 4'd1 << young_entry;
+
+  reg [2:0] count_by_take[0:3];
+  reg [PTR_W-1:0] slot_by_take[0:3];
+  reg [PTR_W-1:0] next_slot_by_take[0:3];
+  reg [3:0] stored_by_take[0:3];
+  reg [3:0] room_by_take;
+  reg case_old, case_young, case_two;
+  integer tc;
+  always @(*) begin
+    for (tc = 0; tc < 4; tc = tc + 1) begin
+      case_old   = (odd_first ? tc[1] : tc[0]) & old_valid & ~flush;
+      case_young = (odd_first ? tc[0] : tc[1]) & young_valid & ~flush;
+      case_two   = case_old & (case_young | (young_staged & st_stored_q[young_entry]));
+      if (case_two) begin
+        count_by_take[tc] = st_count_in - 3'd2;
+        slot_by_take[tc] = st_slot_2;
+        next_slot_by_take[tc] = st_slot_3;
+      end else if (case_old) begin
+        count_by_take[tc] = st_count_in - 3'd1;
+        slot_by_take[tc] = st_next_slot_q;
+        next_slot_by_take[tc] = st_slot_2;
+      end else begin
+        count_by_take[tc] = st_count_in;
+        slot_by_take[tc] = st_slot_q;
+        next_slot_by_take[tc] = st_next_slot_q;
+      end
+      if (case_old) stored_by_take[tc] = 4'd0;
+      else if (case_young) stored_by_take[tc] = st_stored_q | young_mask;
+      else stored_by_take[tc] = st_stored_q;
+      room_by_take[tc] = ~st_full_in | case_old;
+    end
+  end
+
+  wire [3:0] take_is;
+  assign take_is[0] = st_take == 2'd0;
+  assign take_is[1] = st_take == 2'd1;
+  assign take_is[2] = st_take == 2'd2;
+  assign take_is[3] = st_take == 2'd3;
+
+  reg [2:0] st_count_d;
+  reg [PTR_W-1:0] st_slot_d, st_next_slot_d;
+  reg [3:0] st_stored_d;
+  reg st_room;
+  integer ts;
+  always @(*) begin
+    st_count_d = 3'd0;
+    st_slot_d = {PTR_W{1'b0}};
+    st_next_slot_d = {PTR_W{1'b0}};
+    st_stored_d = 4'd0;
+    st_room = 1'b0;
+    for (ts = 0; ts < 4; ts = ts + 1) begin
+      st_count_d = st_count_d | ({3{take_is[ts]}} & count_by_take[ts]);
+      st_slot_d = st_slot_d | ({PTR_W{take_is[ts]}} & slot_by_take[ts]);
+      st_next_slot_d = st_next_slot_d | ({PTR_W{take_is[ts]}} & next_slot_by_take[ts]);
+      st_stored_d = st_stored_d | ({4{take_is[ts]}} & stored_by_take[ts]);
+      st_room = st_room | (take_is[ts] & room_by_take[ts]);
+    end
+  end
 
   // Find the rows of the open message. They are the newest rows, so the staged
   // ones among them are the newest staged rows and the rest are in the bank.
@@ -264,16 +312,10 @@ module tbl_tx_srcq #(
 
   // Clear the stored marks at a flush. A kept row is then written again to the
   // same slot, which also covers a row the row store takes in the flush cycle.
-  integer se;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) st_stored_q <= 4'd0;
     else if (flush) st_stored_q <= 4'd0;
-    else begin
-      for (se = 0; se < 4; se = se + 1) begin
-        if (st_retire != 2'd0 && se[1:0] == young_entry) st_stored_q[se] <= 1'b0;
-        else if (take_young && se[1:0] == young_entry) st_stored_q[se] <= 1'b1;
-      end
-    end
+    else st_stored_q <= st_stored_d;
   end
 
   always @(posedge clk or negedge rst_n) begin

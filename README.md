@@ -200,7 +200,7 @@ them without failing.
   beside a positive VC that cannot use its share still end at the deficit
   floor, where they share by turns whatever their weights (design review
   V5): at 128:1:2 with 5-slot messages the two borrowers share the rest
-  50.18 and 49.82% against 1:2 (`tx_packer_switch_weights`). No fix of this
+  50.09 and 49.91% against 1:2 (`tx_packer_switch_weights`). No fix of this
   was found.
   The packer unit test with read-heavy random traffic gives the weight-4 port
   37 to 46% against 50% (design review P3).
