@@ -72,29 +72,33 @@ Each source owns 16 row slots in a row store of eight single-port banks
 one cycle are always in different banks. An accepted row first enters a stage
 of four rows in flops, in the entry of its slot modulo four, and is written to
 its bank in a cycle in which no fetch reads that bank. The depth of a source
-queue must therefore be a multiple of four. Each source offers its two oldest
-staged rows, which lie in consecutive banks, one of even and one of odd
-parity. Each bank takes one staged row per cycle, chosen round robin over the
-sources, so the row store can take both rows of a source in one cycle, in
-either order. A stage that fell behind while the fetch held its banks then
-catches up at up to two rows per cycle, while the source adds at most one. A
-source is ready while its slots and its stage have room for one more row.
+queue must therefore be a multiple of four. Each source offers the two oldest
+rows of its stage that are not yet stored. They lie in consecutive banks, one
+of even and one of odd parity. Each bank takes one staged row per cycle,
+chosen round robin over the sources, so the row store can take both rows of a
+source in one cycle, in either order. A stage that fell behind while the fetch
+held its banks then catches up at up to two rows per cycle, while the source
+adds at most one. A source is ready while its slots and its stage have room
+for one more row.
 
-A row written before the row ahead of it stays in its stage entry, marked as
-stored, until that row is written too, so rows leave the stage in slot order
-and the fetch never sees a gap. A message becomes eligible once its last row
-and every row ahead of it are in the bank, so two messages of one source can
-become eligible in the same cycle. Only the descriptors, the slot kinds and
-the pointers stay in flops. The descriptor is registered as the last row
-arrives and written a cycle later, no later than it can be counted, so the
-descriptor write waits neither for the bank choice nor on the source's header
-decode.
+A take only marks the row's stage entry as stored. In the next cycle the
+stored rows at the head of the stage leave it, at most two, and a stored row
+behind a row that is not yet stored stays until that row is stored too. Rows
+thus leave the stage in slot order, and the fetch never sees a gap. A message
+becomes eligible once its last row has left the stage, so two messages of one
+source can become eligible in the same cycle. Only the descriptors, the slot
+kinds and the pointers stay in flops. The descriptor is registered as the
+last row arrives and written a cycle later, no later than it can be counted,
+so the descriptor write waits neither for the bank choice nor on the source's
+header decode.
 
 The takes of the row store and the fetches of the aligner settle late in the
-cycle. The source queue therefore forms each possible next value of its stage
-count, pointers and descriptor count from registers, and the takes and
-fetches only select among them. The row count takes the fetched rows a cycle
-late, so a freed slot counts toward ready one cycle after its fetch.
+cycle. The stage count, its pointers, the descriptor count and ready
+therefore follow the stored marks, which are registers, and the takes reach
+only the marks. The fetch pointers are selected by the number of rows
+fetched from values formed in registers, and the row count takes the fetched
+rows a cycle late, so a freed slot counts toward ready one cycle after its
+fetch.
 
 The arbiter works from registered credit levels. For the message each source
 offers in the next cycle it keeps one bit per pool and cap that says whether
@@ -210,7 +214,7 @@ the replay buffer beat by beat as they are committed.
 =================================  =========================
 Step                               Cycles
 =================================  =========================
-source row to flit at the packer   6 or more
+source row to flit at the packer   7 or more
 packer flit to first PCS beat      4 (5 when no commit slot)
 NAK received to first replay beat  9
 =================================  =========================

@@ -122,12 +122,14 @@ module tbl_tx_srcq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) (st_take & ~st_valid) == 2'b00)
   else $error("row store took a row that the stage did not offer");
 
-  // Only the second oldest staged row may be stored ahead of the stage's exit
+  // Only the two oldest staged rows may be marked as stored
+  logic [3:0] head_mask;
+  assign head_mask = ((st_count_q > 3'd0) ? 4'(1 << (32'(st_slot_q) % 4)) : 4'd0) |
+      ((st_count_q > 3'd1) ? 4'(1 << ((32'(st_slot_q) + 1) % 4)) : 4'd0);
+
   a_stage_stored :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      st_stored_q == '0 || (st_count_q >= 3'd2 &&
-      st_stored_q == 4'(1 << ((32'(st_slot_q) + 1) % 4))))
-  else $error("a staged row other than the second oldest is marked stored");
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (st_stored_q & ~head_mask) == 4'd0)
+  else $error("a staged row other than the two oldest is marked stored");
 
   // Two staged rows leave together only when both are in the row store
   a_desc_push_two :

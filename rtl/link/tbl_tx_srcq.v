@@ -194,10 +194,11 @@ module tbl_tx_srcq #(
   end
 
   // Stage up to four rows ahead of the row store, each in the entry of its slot
-  // modulo four. The two oldest staged rows lie in consecutive slots, so in
-  // consecutive banks, and the row store may take either or both in a cycle.
-  // A row taken before the row ahead of it stays in its entry, marked as
-  // stored, until that row is taken too, so rows leave the stage in slot order.
+  // modulo four. The row store may take the two oldest rows not yet stored,
+  // which lie in consecutive slots and so in consecutive banks, either or both
+  // in a cycle. A take only marks its entry as stored. Rows leave the stage in
+  // slot order a cycle later, once they and every row ahead of them are
+  // stored, so the takes stay off every count and pointer of the queue.
   reg [1023:0] st_row_q[0:3];
   reg [3:0] st_eom_q;
   reg [3:0] st_stored_q;
@@ -214,95 +215,51 @@ module tbl_tx_srcq #(
     end
   end
 
-  // Offer the oldest row and the one behind it unless that is stored already
-  wire [1:0] old_entry = st_slot_q[1:0];
-  wire [1:0] young_entry = old_entry + 2'd1;
-  wire odd_first = st_slot_q[0];
-  wire old_valid = st_count_q != 3'd0;
-  wire young_staged = st_count_q > 3'd1;
-  wire young_valid = young_staged & ~st_stored_q[young_entry];
+  // Retire the stored rows at the head of the stage
+  wire [1:0] head_entry = st_slot_q[1:0];
+  wire [1:0] second_entry = head_entry + 2'd1;
+  wire head_stored = (st_count_q != 3'd0) & st_stored_q[head_entry];
+  wire second_stored = (st_count_q > 3'd1) & st_stored_q[second_entry];
+  wire retire_two = head_stored & second_stored;
+  wire retire_one = head_stored & ~second_stored;
+  wire [2:0] st_retire = {1'b0, retire_two, retire_one};
 
-  assign st_valid = odd_first ? {old_valid, young_valid} : {young_valid, old_valid};
-  assign st_even_row = st_row_q[{st_slot_q[1]^st_slot_q[0], 1'b0}];
-  assign st_odd_row = st_row_q[{st_slot_q[1], 1'b1}];
-  assign st_even_slot = odd_first ? st_next_slot_q : st_slot_q;
-  assign st_odd_slot = odd_first ? st_slot_q : st_next_slot_q;
-
-  // Retire the oldest row once taken, and the next with it once that is stored
-  wire take_old = (odd_first ? st_take[1] : st_take[0]) & old_valid & ~flush;
-  wire take_young = (odd_first ? st_take[0] : st_take[1]) & young_valid & ~flush;
-  wire young_stored = take_young | (young_staged & st_stored_q[young_entry]);
-  wire retire_two = take_old & young_stored;
-
-  // Form the next stage state for each pair of takes from registers, then let
-  // the takes select one. The takes settle late in the cycle, behind the
-  // aligner's fetch and the row store's bank choice.
-  wire retire_none = ~take_old;
-  wire retire_one = take_old & ~young_stored;
-
-  wire [2:0] st_count_in = st_count_q + {2'b00, wr_fire};
-  wire st_full_in = (st_count_q == 3'd4) | ((st_count_q == 3'd3) & wr_fire);
+  // Offer the first row past them and the one behind it, each unless stored
   wire [PTR_W-1:0] st_slot_2 = ptr_add(st_slot_q, 2'd2);
   wire [PTR_W-1:0] st_slot_3 = ptr_add(st_slot_q, 2'd3);
-  wire [3:0] young_mask = 4'd1 << young_entry;
+  wire [1:0] first_entry = head_entry + {retire_two, retire_one};
+  wire [1:0] behind_entry = first_entry + 2'd1;
+  wire first_valid = st_count_q > st_retire;
+  wire behind_valid = (st_count_q > st_retire + 3'd1) & ~st_stored_q[behind_entry];
+  wire [PTR_W-1:0] first_slot = retire_two ? st_slot_2 : (retire_one ? st_next_slot_q : st_slot_q);
+  wire [PTR_W-1:0] behind_slot = retire_two ? st_slot_3 : (retire_one ? st_slot_2 : st_next_slot_q);
+  wire odd_first = first_entry[0];
 
-  reg [2:0] count_by_take[0:3];
-  reg [PTR_W-1:0] slot_by_take[0:3];
-  reg [PTR_W-1:0] next_slot_by_take[0:3];
-  reg [3:0] stored_by_take[0:3];
-  reg [3:0] room_by_take;
-  reg case_old, case_young, case_two;
-  integer tc;
-  always @(*) begin
-    for (tc = 0; tc < 4; tc = tc + 1) begin
-      case_old   = (odd_first ? tc[1] : tc[0]) & old_valid & ~flush;
-      case_young = (odd_first ? tc[0] : tc[1]) & young_valid & ~flush;
-      case_two   = case_old & (case_young | (young_staged & st_stored_q[young_entry]));
-      if (case_two) begin
-        count_by_take[tc] = st_count_in - 3'd2;
-        slot_by_take[tc] = st_slot_2;
-        next_slot_by_take[tc] = st_slot_3;
-      end else if (case_old) begin
-        count_by_take[tc] = st_count_in - 3'd1;
-        slot_by_take[tc] = st_next_slot_q;
-        next_slot_by_take[tc] = st_slot_2;
-      end else begin
-        count_by_take[tc] = st_count_in;
-        slot_by_take[tc] = st_slot_q;
-        next_slot_by_take[tc] = st_next_slot_q;
-      end
-      if (case_old) stored_by_take[tc] = 4'd0;
-      else if (case_young) stored_by_take[tc] = st_stored_q | young_mask;
-      else stored_by_take[tc] = st_stored_q;
-      room_by_take[tc] = ~st_full_in | case_old;
-    end
-  end
+  assign st_valid = odd_first ? {first_valid, behind_valid} : {behind_valid, first_valid};
+  assign st_even_row = st_row_q[{first_entry[1]^first_entry[0], 1'b0}];
+  assign st_odd_row = st_row_q[{first_entry[1], 1'b1}];
+  assign st_even_slot = odd_first ? behind_slot : first_slot;
+  assign st_odd_slot = odd_first ? first_slot : behind_slot;
 
-  wire [3:0] take_is;
-  assign take_is[0] = st_take == 2'd0;
-  assign take_is[1] = st_take == 2'd1;
-  assign take_is[2] = st_take == 2'd2;
-  assign take_is[3] = st_take == 2'd3;
-
-  reg [2:0] st_count_d;
-  reg [PTR_W-1:0] st_slot_d, st_next_slot_d;
+  // Mark the taken rows as stored, and clear the marks of the retired ones
+  wire [1:0] even_entry = {first_entry[1] ^ first_entry[0], 1'b0};
+  wire [1:0] odd_entry = {first_entry[1], 1'b1};
   reg [3:0] st_stored_d;
-  reg st_room;
-  integer ts;
+  integer se;
   always @(*) begin
-    st_count_d = 3'd0;
-    st_slot_d = {PTR_W{1'b0}};
-    st_next_slot_d = {PTR_W{1'b0}};
-    st_stored_d = 4'd0;
-    st_room = 1'b0;
-    for (ts = 0; ts < 4; ts = ts + 1) begin
-      st_count_d = st_count_d | ({3{take_is[ts]}} & count_by_take[ts]);
-      st_slot_d = st_slot_d | ({PTR_W{take_is[ts]}} & slot_by_take[ts]);
-      st_next_slot_d = st_next_slot_d | ({PTR_W{take_is[ts]}} & next_slot_by_take[ts]);
-      st_stored_d = st_stored_d | ({4{take_is[ts]}} & stored_by_take[ts]);
-      st_room = st_room | (take_is[ts] & room_by_take[ts]);
+    for (se = 0; se < 4; se = se + 1) begin
+      st_stored_d[se] = st_stored_q[se] & ~((retire_one | retire_two) && se[1:0] == head_entry) &
+          ~(retire_two && se[1:0] == second_entry);
+      if (se % 2 == 0)
+        st_stored_d[se] = st_stored_d[se] | (st_take[0] & st_valid[0] & (even_entry == se[1:0]));
+      else st_stored_d[se] = st_stored_d[se] | (st_take[1] & st_valid[1] & (odd_entry == se[1:0]));
     end
   end
+
+  wire [2:0] st_count_d = st_count_q + {2'b00, wr_fire} - st_retire;
+  wire st_room = st_count_d != 3'd4;
+  wire [PTR_W-1:0] st_slot_d = first_slot;
+  wire [PTR_W-1:0] st_next_slot_d = retire_two ? st_slot_3 : (retire_one ? st_slot_2 : st_next_slot_q);
 
   // Find the rows of the open message. They are the newest rows, so the staged
   // ones among them are the newest staged rows and the rest are in the bank.
@@ -415,10 +372,9 @@ module tbl_tx_srcq #(
   end
 
   wire [CNT_W-1:0] desc_count_in = desc_count_q - {{(CNT_W - 1) {1'b0}}, desc_pop};
-  wire [CNT_W-1:0] desc_count_one = desc_count_in + {{(CNT_W - 1) {1'b0}}, st_eom_q[old_entry]};
-  wire [CNT_W-1:0] desc_count_two = desc_count_one + {{(CNT_W - 1) {1'b0}}, st_eom_q[young_entry]};
-  wire [CNT_W-1:0] desc_count_d = ({CNT_W{retire_none}} & desc_count_in) |
-      ({CNT_W{retire_one}} & desc_count_one) | ({CNT_W{retire_two}} & desc_count_two);
+  wire [CNT_W-1:0] desc_count_d = desc_count_in +
+      {{(CNT_W - 1) {1'b0}}, (retire_one | retire_two) & st_eom_q[head_entry]} +
+      {{(CNT_W - 1) {1'b0}}, retire_two & st_eom_q[second_entry]};
 
   always @(posedge clk) begin
     if (desc_write_q) desc_mem[desc_wr_ptr_q] <= desc_new_q;

@@ -1010,12 +1010,14 @@ module tb_tx_packer;
         dut.g_srcq[g].u_srcq.in_msg_q;
     always @(posedge clk) begin
       if (rst_n) begin
-        if (dut.g_srcq[g].u_srcq.take_young && !dut.g_srcq[g].u_srcq.take_old) corner_early[g]++;
-        if (lc_flush && dut.g_srcq[g].u_srcq.st_stored_q != 4'd0) corner_flush_early[g]++;
+        if (!lc_flush && dut.g_srcq[g].u_srcq.second_stored && !dut.g_srcq[g].u_srcq.head_stored)
+          corner_early[g]++;
+        if (lc_flush && dut.g_srcq[g].u_srcq.second_stored && !dut.g_srcq[g].u_srcq.head_stored)
+          corner_flush_early[g]++;
         if (lc_flush && dut.g_srcq[g].u_srcq.keep_open && dut.g_srcq[g].u_srcq.st_count_q == 3'd4)
           corner_keep_full[g]++;
-        if (!lc_flush && dut.g_srcq[g].u_srcq.st_stored_q != 4'd0 &&
-            dut.g_srcq[g].u_srcq.st_eom_q[dut.g_srcq[g].u_srcq.young_entry])
+        if (!lc_flush && dut.g_srcq[g].u_srcq.second_stored && !dut.g_srcq[g].u_srcq.head_stored &&
+            dut.g_srcq[g].u_srcq.st_eom_q[dut.g_srcq[g].u_srcq.second_entry])
           corner_held_eom[g]++;
         if (!lc_flush && 32'(dut.g_srcq[g].u_srcq.desc_count_d) ==
             32'(dut.g_srcq[g].u_srcq.desc_count_q) - 32'(dut.g_srcq[g].u_srcq.desc_pop) + 2)
@@ -1037,7 +1039,7 @@ module tb_tx_packer;
     int held_eom = corner_sum(corner_held_eom);
     int two_desc = corner_sum(corner_two_desc);
     $display(
-        "tb_tx_packer: stage: %0d rows stored ahead of the row before them, %0d flushes meeting one",
+        "tb_tx_packer: stage: %0d cycles with a row stored ahead of the row before it, %0d flushes meeting one",
         early, flush_early);
     $display("tb_tx_packer: stage: %0d flushes keeping an open message with four rows staged",
              keep_full);
