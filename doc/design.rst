@@ -198,8 +198,8 @@ switch port          6 rows          kept (``KEEP_OPEN_MSG``), see below
 ===================  ==============  ========================================
 
 In the packer unit tests of ``make test``, 64 to 256 B reads and writes in both
-directions use 99.77% of the link in the endpoint's configuration
-(``tx_packer``) and 99.67% in the switch port's (``tx_packer_switch``), and the
+directions use 99.67% of the link in the endpoint's configuration
+(``tx_packer``) and 99.57% in the switch port's (``tx_packer_switch``), and the
 weighted shares stay within 0.1 points of their targets in both. Streamed 64 B
 writes fill every flit with three whole writes, also once their supply is
 steady again after gaps that closed flits early.

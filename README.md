@@ -130,27 +130,27 @@ link.
 | standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.12% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 448 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 98.92 / 98.88% |
-| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 99.01 / 98.62% |
-| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.10 / 72.50% |
-| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.80 to 103.37% |
-| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.59, 25.18, 49.79% |
-| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.18 to 0.23%, 249 cycles |
-| VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 25.00% |
-| VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 26.62, 53.36, 13.35, 6.67% |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 98.85 / 98.68% |
+| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 99.05 / 98.73% |
+| payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.17 / 72.38% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.43 to 102.93% |
+| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.58, 25.19, 49.78% |
+| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.10 to 0.23%, 249 cycles |
+| VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 24.98 to 25.03% |
+| VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 26.61, 53.15, 13.52, 6.71% |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 99.80% |
-| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on all 7 seeds |
-| flit capacity used in the same tests | >= 90% | 96.58 to 99.81% |
+| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on 6 of 7 seeds; on `_s4` VC 0 42.46% against 21.78%, VC 6 31.34% against 43.55%, VC 2 13.31% against 21.78% |
+| flit capacity used in the same tests | >= 90% | 96.74 to 99.81% |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.6% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
-| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
-| registers, macros, area with macros, endpoint (`make synth`) | | 347,560, 232, 617,261 um2 |
-| the same, switch port (`make synth`) | | 153,897, 64, 273,783 um2 |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -221.5 ps, -92.7 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +7 ps, +19 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | | 389,116, 232, 639,421 um2 |
+| the same, switch port (`make synth`) | | 170,514, 64, 282,426 um2 |
 | units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 14 of the 15 units laid out on the current RTL (32 listed); 6 more layouts are of RTL changed since |
 
 Every data, order and response check of the top-level tests passes, with and
@@ -176,7 +176,7 @@ them without failing.
   message in about half of the cycles in which messages wait, and the fetch
   and emit stages are short for the rest.
 - Lossy throughput is 76.74 / 73.43% at L = 200 and 60.96 / 59.89% at
-  L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.10 / 72.50% in the
+  L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.17 / 72.38% in the
   switch build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate
   bounds it at 82.64% and 70.42%, which the tests print beside it.
 - With one class stalled at HBM, three shares are below 95% at each latency
@@ -194,14 +194,15 @@ them without failing.
   53.30% at port weights 4:8:16:32 in `weight_ratio_ports`) except
   `weight_ratio_vcs` (21.96, 27.54, 25.42, 25.08% against 6.67, 13.33, 26.67,
   53.33% at VC weights 4:8:16:32, while the far side's shared pool runs full
-  and 12.66% of the slots wait for credit; not analysed). Every switch
-  weight test meets its shares (for example 60.00 and 40.00% at 3:2 in
-  `sw_weight_3_2`). In the switch packer unit test the VCs that borrow
-  beside a positive VC that cannot use its share still end at the deficit
-  floor, where they share by turns whatever their weights (design review
-  V5): at 128:1:2 with 5-slot messages the two borrowers share the rest
-  50.09 and 49.91% against 1:2 (`tx_packer_switch_weights`). No fix of this
-  was found.
+  and 12.66% of the slots wait for credit; not analysed). The switch weight
+  tests meet their shares (for example 60.00 and 40.00% at 3:2 in
+  `sw_weight_3_2`) except one seed of the random-weight tests. The VCs that
+  borrow beside a positive VC that cannot use its share still end at the
+  deficit floor, where they share by turns whatever their weights (design
+  review V5): at 128:1:2 with 5-slot messages the two borrowers share the
+  rest 50.09 and 49.91% against 1:2 (`tx_packer_switch_weights`), and in
+  `sw_share_random_s4` VC 0 at weight 1 gets 42.46% against 21.78%, which
+  is taken to be the same cause but not analysed. No fix of this was found.
   The packer unit test with read-heavy random traffic gives the weight-4 port
   37 to 46% against 50% (design review P3).
 - One class of 128 B or 256 B reads fills 80% and 76% of the return link
@@ -222,20 +223,24 @@ them without failing.
   fixed. Their drafts were reviewed (cases D1 to D3 of the design review) and
   changed, but not built. Behind a switch several peers can together fill one
   port's read list (Q6), which `doc/interface.rst` states as a limit.
-- Timing at 450 MHz is missed before layout by 193.3 ps (endpoint) and
-  231.4 ps (switch port), after two rounds of RTL changes to the failing
-  units. The best figure measured, on the tree before the second round, was
-  -168.1 ps in both builds. In the endpoint the failing units are the read ready queues' order
-  unit (-193.3 ps), the receive buffer's row-write queue (-157.8 ps), the
-  arbiter (-69.3 ps), the source queues (-57.8 ps), the inbound open-burst
-  table (-24.0 ps) and the inbound fetch stage (-15.3 ps). In the switch port
-  they are the source queues (-231.4 ps), the row-write queue (-193.8 ps)
-  and the receive buffer (-69.6 ps). A unit's figure moves by up to about
-  300 ps between runs after changes elsewhere (the response parser, unchanged,
-  was +112.1 ps in one run and -204.2 ps in the next). The worst receive
-  buffer paths start at the link controller's flush state, which gates the
+- Timing at 450 MHz is missed before layout by 221.5 ps (endpoint) and
+  92.7 ps (switch port). The best endpoint figure measured was -168.1 ps. In
+  the endpoint the failing units are the read ready queues' order unit
+  (-221.5 ps), the inbound fetch stage (-115.2 ps), the receive buffer's
+  row-write queue (-113.3 ps), the aligner (-57.1 ps), the inbound request
+  unit (-55.9 ps), the write ready queues' order unit (-34.6 ps), the source
+  queues (-34.3 ps), the arbiter (-32.7 ps), the inbound open-burst table
+  (-25.4 ps), the row store (-23.6 ps) and the receive buffer (-13.4 ps).
+  The aligner's, the row store's and the source queues' worst paths start at
+  the aligner's grant queue and run through its fetch decision. In the
+  switch port they are the receive buffer (-92.7 ps), its row-write queue
+  (-88.9 ps) and the arbiter (-83.1 ps), and the source queues meet the
+  clock with 99.4 ps to spare. A unit's figure moves by up to about 300 ps
+  between runs after changes elsewhere (the response parser, unchanged, was
+  +112.1 ps in one run and -204.2 ps in the next). The worst receive buffer
+  paths start at the link controller's flush state, which gates the
   unpacker's outputs and the egress streams' requests. The layout estimates
-  meet the clock with 31 and 0 ps to spare. `syn/README.rst` lists every
+  meet the clock with 7 and 19 ps to spare. `syn/README.rst` lists every
   unit.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
