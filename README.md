@@ -120,7 +120,7 @@ link.
 | payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 76.74 / 73.43% (go-back-N ceiling 82.64%) |
 | the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 60.96 / 59.89% (ceiling 70.42%) |
 | shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 97.90 to 103.22%, 98.97 to 101.33% |
-| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 94.25 to 99.57%, 93.20 to 101.58% |
+| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 94.99 to 99.72%, 93.68 to 100.47% |
 | shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 98.98 to 104.02% |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
@@ -179,12 +179,12 @@ them without failing.
   L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.17 / 72.38% in the
   switch build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate
   bounds it at 82.64% and 70.42%, which the tests print beside it.
-- With one class stalled at HBM, three shares are below 95% at each latency
-  (lowest 94.25% and 93.20%, `uc3_hbm_stall_l200`, `_l400`). The fair share
-  is taken from two unstalled runs of the same request streams, which agree
-  within 1.44 and 1.37 points against the one point the tests need, and
-  within 2.85 and 1.45 points in `uc3_rready_l200`, `_l400`, whose shares are
-  all met. `class_stall_isolation` meets all of its shares but fails the same
+- With one class stalled at HBM, one share at L = 200 and three at L = 400
+  are below 95% (lowest 94.99% and 93.68%, `uc3_hbm_stall_l200`, `_l400`).
+  The fair share is taken from two unstalled runs of the same request
+  streams, which agree within 2.00 and 1.75 points against the one point the
+  tests need, and within 1.72 and 1.57 points in `uc3_rready_l200`, `_l400`,
+  whose shares are all met. `class_stall_isolation` meets all of its shares but fails the same
   agreement check.
 - Weighted shares: the arbiter refills a group's deficits only once none of
   its backlogged sources is positive, orders sources of one tier round robin,
