@@ -17,11 +17,13 @@ module tbl_tx_srcq #(
     input wire [7:0] wr_hdr,
     input wire wr_eom,
 
-    // Staged row for the row store
-    output wire st_valid,
-    output wire [1023:0] st_row,
-    output wire [SLOT_W-1:0] st_slot,
-    input wire st_take,
+    // Staged rows for the row store, one of an even and one of an odd slot
+    output wire [1:0] st_valid,
+    output wire [1023:0] st_even_row,
+    output wire [1023:0] st_odd_row,
+    output wire [SLOT_W-1:0] st_even_slot,
+    output wire [SLOT_W-1:0] st_odd_slot,
+    input wire [1:0] st_take,
 
     // Row reads by the aligner
     input wire [1:0] rd_pop,
@@ -191,104 +193,191 @@ module tbl_tx_srcq #(
     end
   end
 
-  // Stage two rows ahead of the row store. A staged row waits for a bank that no
-  // fetch may read in that cycle; two entries keep one row a cycle flowing.
-  reg [1023:0] st_row_q[0:1];
-  reg [1:0] st_eom_q;
-  reg st_wr_q;
-  reg st_rd_q;
-  reg [1:0] st_count_q;
+  // Stage up to four rows ahead of the row store, each in the entry of its slot
+  // modulo four. The row store may take the two oldest rows not yet stored,
+  // which lie in consecutive slots and so in consecutive banks, either or both
+  // in a cycle. A take only marks its entry as stored. Rows leave the stage in
+  // slot order a cycle later, once they and every row ahead of them are
+  // stored, so the takes stay off every count and pointer of the queue.
+  reg [1023:0] st_row_q[0:3];
+  reg [3:0] st_eom_q;
+  reg [3:0] st_stored_q;
+  reg [PTR_W-1:0] st_next_slot_q;
+  reg [2:0] st_count_q;
 
   wire [DESC_W-1:0] desc_new = {wr_nslots, cur_rows, cur_charge, cur_slots};
+  wire [1:0] wr_entry = wr_slot_q[1:0];
 
   always @(posedge clk) begin
     if (wr_fire) begin
-      st_row_q[st_wr_q] <= wr_row;
-      st_eom_q[st_wr_q] <= wr_eom;
+      st_row_q[wr_entry] <= wr_row;
+      st_eom_q[wr_entry] <= wr_eom;
     end
   end
 
-  wire st_fire = st_take & (st_count_q != 2'd0) & ~flush;
-  wire [1:0] st_count_d = st_count_q + {1'b0, wr_fire} - {1'b0, st_fire};
+  // Retire the stored rows at the head of the stage
+  wire [1:0] head_entry = st_slot_q[1:0];
+  wire [1:0] second_entry = head_entry + 2'd1;
+  wire head_stored = (st_count_q != 3'd0) & st_stored_q[head_entry];
+  wire second_stored = (st_count_q > 3'd1) & st_stored_q[second_entry];
+  wire retire_two = head_stored & second_stored;
+  wire retire_one = head_stored & ~second_stored;
+  wire [2:0] st_retire = {1'b0, retire_two, retire_one};
+
+  // Offer the first row past them and the one behind it, each unless stored
+  wire [PTR_W-1:0] st_slot_2 = ptr_add(st_slot_q, 2'd2);
+  wire [PTR_W-1:0] st_slot_3 = ptr_add(st_slot_q, 2'd3);
+  wire [1:0] first_entry = head_entry + {retire_two, retire_one};
+  wire [1:0] behind_entry = first_entry + 2'd1;
+  wire first_valid = st_count_q > st_retire;
+  wire behind_valid = (st_count_q > st_retire + 3'd1) & ~st_stored_q[behind_entry];
+  wire [PTR_W-1:0] first_slot = retire_two ? st_slot_2 : (retire_one ? st_next_slot_q : st_slot_q);
+  wire [PTR_W-1:0] behind_slot = retire_two ? st_slot_3 : (retire_one ? st_slot_2 : st_next_slot_q);
+  wire odd_first = first_entry[0];
+
+  assign st_valid = odd_first ? {first_valid, behind_valid} : {behind_valid, first_valid};
+  assign st_even_row = st_row_q[{first_entry[1]^first_entry[0], 1'b0}];
+  assign st_odd_row = st_row_q[{first_entry[1], 1'b1}];
+  assign st_even_slot = odd_first ? behind_slot : first_slot;
+  assign st_odd_slot = odd_first ? first_slot : behind_slot;
+
+  // Mark the taken rows as stored, and clear the marks of the retired ones
+  wire [1:0] even_entry = {first_entry[1] ^ first_entry[0], 1'b0};
+  wire [1:0] odd_entry = {first_entry[1], 1'b1};
+  reg [3:0] st_stored_d;
+  integer se;
+  always @(*) begin
+    for (se = 0; se < 4; se = se + 1) begin
+      st_stored_d[se] = st_stored_q[se] & ~((retire_one | retire_two) && se[1:0] == head_entry) &
+          ~(retire_two && se[1:0] == second_entry);
+      if (se % 2 == 0)
+        st_stored_d[se] = st_stored_d[se] | (st_take[0] & st_valid[0] & (even_entry == se[1:0]));
+      else st_stored_d[se] = st_stored_d[se] | (st_take[1] & st_valid[1] & (odd_entry == se[1:0]));
+    end
+  end
+
+  wire [2:0] st_count_d = st_count_q + {2'b00, wr_fire} - st_retire;
+  wire st_room = st_count_d != 3'd4;
+  wire [PTR_W-1:0] st_slot_d = first_slot;
+  wire [PTR_W-1:0] st_next_slot_d = retire_two ? st_slot_3 : (retire_one ? st_slot_2 : st_next_slot_q);
 
   // Find the rows of the open message. They are the newest rows, so the staged
   // ones among them are the newest staged rows and the rest are in the bank.
   wire [PTR_W-1:0] open_first_slot = ptr_back(wr_slot_q, msg_rows_q);
-  wire [1:0] open_staged = (st_count_q < msg_rows_q) ? st_count_q : msg_rows_q;
+  wire [1:0] open_staged = (st_count_q < {1'b0, msg_rows_q}) ? st_count_q[1:0] : msg_rows_q;
+  wire [PTR_W-1:0] open_staged_slot = ptr_back(wr_slot_q, open_staged);
 
+  // Clear the stored marks at a flush. A kept row is then written again to the
+  // same slot, which also covers a row the row store takes in the flush cycle.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_wr_q <= 1'b0;
-      st_rd_q <= 1'b0;
-      st_count_q <= 2'd0;
-    end else if (flush && keep_open) begin
-      // A kept row that the row store takes in the flush cycle stays staged
-      // and is written again later, to the same slot
-      st_rd_q <= st_wr_q ^ open_staged[0];
-      st_count_q <= open_staged;
-    end else if (flush) begin
-      st_wr_q <= 1'b0;
-      st_rd_q <= 1'b0;
-      st_count_q <= 2'd0;
-    end else begin
-      if (wr_fire) st_wr_q <= ~st_wr_q;
-      if (st_fire) st_rd_q <= ~st_rd_q;
-      st_count_q <= st_count_d;
-    end
+    if (!rst_n) st_stored_q <= 4'd0;
+    else if (flush) st_stored_q <= 4'd0;
+    else st_stored_q <= st_stored_d;
   end
 
-  assign st_valid = st_count_q != 2'd0;
-  assign st_row   = st_row_q[st_rd_q];
-  assign st_slot  = st_slot_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_count_q <= 3'd0;
+    else if (flush && keep_open) st_count_q <= {1'b0, open_staged};
+    else if (flush) st_count_q <= 3'd0;
+    else st_count_q <= st_count_d;
+  end
 
-  // Row slots and occupancy. A slot is taken when its row is accepted and freed when
-  // the aligner fetches it.
+  // Row slots and occupancy. A slot is taken when its row is accepted and freed
+  // when the aligner fetches it. The fetch settles late in the cycle, so the
+  // count takes the fetched rows a cycle later from a register, and a freed
+  // slot reaches ready one cycle after its fetch.
+  reg [1:0] rd_pop_q;
   wire [CNT_W-1:0] row_count_d = row_count_q + {{(CNT_W - 1) {1'b0}}, wr_fire} -
-      {{(CNT_W - 2) {1'b0}}, rd_pop};
+      {{(CNT_W - 2) {1'b0}}, rd_pop_q};
+  wire row_room = row_count_d < DEPTH_CNT;
+
+  // Step the fetch pointers by each possible pop count
+  wire [3:0] pop_is;
+  assign pop_is[0] = rd_pop == 2'd0;
+  assign pop_is[1] = rd_pop == 2'd1;
+  assign pop_is[2] = rd_pop == 2'd2;
+  assign pop_is[3] = rd_pop == 2'd3;
+
+  wire [PTR_W-1:0] rd_slot_3 = ptr_add(rd_slot_q, 2'd3);
+  wire [PTR_W-1:0] rd_slot_4 = ptr_add(rd_next_slot_q, 2'd3);
+  wire [PTR_W-1:0] rd_slot_5 = ptr_add(rd_next2_slot_q, 2'd3);
+  wire [PTR_W-1:0] rd_slot_d = ({PTR_W{pop_is[0]}} & rd_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_next_slot_q) | ({PTR_W{pop_is[2]}} & rd_next2_slot_q) |
+      ({PTR_W{pop_is[3]}} & rd_slot_3);
+  wire [PTR_W-1:0] rd_next_slot_d = ({PTR_W{pop_is[0]}} & rd_next_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_next2_slot_q) | ({PTR_W{pop_is[2]}} & rd_slot_3) |
+      ({PTR_W{pop_is[3]}} & rd_slot_4);
+  wire [PTR_W-1:0] rd_next2_slot_d = ({PTR_W{pop_is[0]}} & rd_next2_slot_q) |
+      ({PTR_W{pop_is[1]}} & rd_slot_3) | ({PTR_W{pop_is[2]}} & rd_slot_4) |
+      ({PTR_W{pop_is[3]}} & rd_slot_5);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_slot_q <= {PTR_W{1'b0}};
       st_slot_q <= {PTR_W{1'b0}};
+      st_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_slot_q <= {PTR_W{1'b0}};
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
       row_count_q <= {CNT_W{1'b0}};
+      rd_pop_q <= 2'd0;
       ready_q <= 1'b0;
     end else if (flush && keep_open) begin
-      st_slot_q <= ptr_back(wr_slot_q, open_staged);
+      st_slot_q <= open_staged_slot;
+      st_next_slot_q <= ptr_add(open_staged_slot, 2'd1);
       rd_slot_q <= open_first_slot;
       rd_next_slot_q <= ptr_add(open_first_slot, 2'd1);
       rd_next2_slot_q <= ptr_add(open_first_slot, 2'd2);
       row_count_q <= {{(CNT_W - 2) {1'b0}}, msg_rows_q};
-      ready_q <= open_staged != 2'd2;
+      rd_pop_q <= 2'd0;
+      ready_q <= 1'b1;
     end else if (flush) begin
       wr_slot_q <= {PTR_W{1'b0}};
       st_slot_q <= {PTR_W{1'b0}};
+      st_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_slot_q <= {PTR_W{1'b0}};
       rd_next_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd1);
       rd_next2_slot_q <= ptr_add({PTR_W{1'b0}}, 2'd2);
       row_count_q <= {CNT_W{1'b0}};
+      rd_pop_q <= 2'd0;
       ready_q <= 1'b1;
     end else begin
       wr_slot_q <= ptr_add(wr_slot_q, {1'b0, wr_fire});
-      st_slot_q <= ptr_add(st_slot_q, {1'b0, st_fire});
-      rd_slot_q <= ptr_add(rd_slot_q, rd_pop);
-      rd_next_slot_q <= ptr_add(rd_next_slot_q, rd_pop);
-      rd_next2_slot_q <= ptr_add(rd_next2_slot_q, rd_pop);
+      st_slot_q <= st_slot_d;
+      st_next_slot_q <= st_next_slot_d;
+      rd_slot_q <= rd_slot_d;
+      rd_next_slot_q <= rd_next_slot_d;
+      rd_next2_slot_q <= rd_next2_slot_d;
       row_count_q <= row_count_d;
-      ready_q <= (row_count_d < DEPTH_CNT) && (st_count_d != 2'd2);
+      rd_pop_q <= rd_pop;
+      ready_q <= row_room & st_room;
     end
   end
 
-  // Write a descriptor as the last row of its message arrives, and count it
-  // once that row is in the row store. The write then stays off the path
-  // from the row store's bank choice.
+  // Count a descriptor once its last row and every row ahead of it are in the
+  // row store. The descriptor is registered as its last row arrives and written
+  // a cycle later, which is still no later than it can be counted, so the
+  // header decode and the sums of the source's row stay off the memory write.
   wire desc_write = wr_fire & wr_eom;
-  wire desc_push = st_fire & st_eom_q[st_rd_q];
+  reg desc_write_q;
+  reg [DESC_W-1:0] desc_new_q;
 
   always @(posedge clk) begin
-    if (desc_write) desc_mem[desc_wr_ptr_q] <= desc_new;
+    if (desc_write) desc_new_q <= desc_new;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_write_q <= 1'b0;
+    else desc_write_q <= desc_write;
+  end
+
+  wire [CNT_W-1:0] desc_count_in = desc_count_q - {{(CNT_W - 1) {1'b0}}, desc_pop};
+  wire [CNT_W-1:0] desc_count_d = desc_count_in +
+      {{(CNT_W - 1) {1'b0}}, (retire_one | retire_two) & st_eom_q[head_entry]} +
+      {{(CNT_W - 1) {1'b0}}, retire_two & st_eom_q[second_entry]};
+
+  always @(posedge clk) begin
+    if (desc_write_q) desc_mem[desc_wr_ptr_q] <= desc_new_q;
   end
 
   // Keep three read pointers, so the three oldest descriptors are read from registers
@@ -309,14 +398,13 @@ module tbl_tx_srcq #(
       desc_next2_ptr_q <= THIRD_PTR;
       desc_count_q <= {CNT_W{1'b0}};
     end else begin
-      desc_wr_ptr_q <= ptr_add(desc_wr_ptr_q, {1'b0, desc_write});
+      desc_wr_ptr_q <= ptr_add(desc_wr_ptr_q, {1'b0, desc_write_q});
       if (desc_pop) begin
         desc_rd_ptr_q <= desc_next_ptr_q;
         desc_next_ptr_q <= desc_next2_ptr_q;
         desc_next2_ptr_q <= ptr_add(desc_next2_ptr_q, 2'd1);
       end
-      desc_count_q <= desc_count_q + {{(CNT_W - 1) {1'b0}}, desc_push} -
-          {{(CNT_W - 1) {1'b0}}, desc_pop};
+      desc_count_q <= desc_count_d;
     end
   end
 
@@ -372,6 +460,6 @@ module tbl_tx_srcq #(
     else took_q <= wr_fire;
   end
 
-  assign desc_open = took_q | (st_count_q != 2'd0);
+  assign desc_open = took_q | (st_count_q != 3'd0);
 
 endmodule
