@@ -50,6 +50,8 @@ module tb_tx_packer;
   localparam int MIX_RD_REQ = 5;
   localparam int MIX_RD_WR = 6;
   localparam int MIX_FIXED = 7;
+  localparam int MIX_RD_REQ_ANY = 8;
+  localparam int MIX_WR_RSP = 9;
 
   // Response lengths of the read requests of the four ports (the four request VCs
   // in the switch build). Under weights 1:1:2:4 the shares of response data then
@@ -217,6 +219,12 @@ module tb_tx_packer;
         m.op = request ? OP_WR_REQ : OP_RD_RSP;
         len  = fixed_len;
       end
+      // One-slot read requests charged 2 to 17 slots, and one-slot write responses
+      MIX_RD_REQ_ANY: begin
+        m.op = OP_RD_REQ;
+        rlen = rnd_range(1, 16);
+      end
+      MIX_WR_RSP: m.op = OP_WR_RSP;
       // Reads and writes of 64 to 256 B, half of the messages one slot long
       MIX_RD_WR: begin
         m.op = request ? rnd(2) : 2 + rnd(2);
@@ -418,6 +426,7 @@ module tb_tx_packer;
   int stat_slots = 0;
   int stat_ready = 0;
   int stat_src_slots[NSRC];
+  int stat_src_msgs[NSRC];
   int delivered_msgs = 0;
   int partial_flits = 0;
   int stat_lat_min = 0;
@@ -488,7 +497,10 @@ module tb_tx_packer;
         ret_vc_q.push_back(mon_msg.vc);
         ret_pool_q.push_back(mon_pool);
         ret_cnt_q.push_back(mon_msg.total);
-        if (stat_on) stat_src_slots[mon_msg.src] += mon_msg.charge;
+        if (stat_on) begin
+          stat_src_slots[mon_msg.src] += mon_msg.charge;
+          stat_src_msgs[mon_msg.src]++;
+        end
         delivered_msgs++;
         mon_msg = null;
       end
@@ -602,6 +614,7 @@ module tb_tx_packer;
     stat_ready  = 0;
     for (int s = 0; s < NSRC; s++) begin
       stat_src_slots[s] = 0;
+      stat_src_msgs[s]  = 0;
       stat_src_taken[s] = 0;
     end
     stat_lat_min = 1 << 30;
@@ -636,14 +649,19 @@ module tb_tx_packer;
     end
   endtask
 
-  task automatic run_phase(input string name, input int warm, input int measure);
-    int start_msgs = delivered_msgs;
+  // Count over a window after a warm-up, leaving the traffic running
+  task automatic measure_window(input string name, input int warm, input int measure);
     $display("tb_tx_packer: phase %s started at cycle %0d", name, cycle);
     repeat (warm) @(posedge clk);
     stats_reset();
     stat_on = 1'b1;
     repeat (measure) @(posedge clk);
     stat_on = 1'b0;
+  endtask
+
+  task automatic run_phase(input string name, input int warm, input int measure);
+    int start_msgs = delivered_msgs;
+    measure_window(name, warm, measure);
     drain(name);
     $display("tb_tx_packer: phase %s done, %0d messages delivered, %0d checks, %0d errors", name,
              delivered_msgs - start_msgs, checks, errors);
@@ -697,8 +715,8 @@ module tb_tx_packer;
   // Shares of a set of saturated sources against their weights, and the link
   // use, which must reach 90% while they wait unless credit holds them back. A
   // weight of 0 counts as 1, as the registers define it.
-  int case_srcs[4];
-  int case_weights[4];
+  int case_srcs[NVC];
+  int case_weights[NVC];
 
   task automatic check_weighted(input string name, input int count, input bit link_bound = 1'b1);
     int total = 0;
@@ -761,6 +779,27 @@ module tb_tx_packer;
     case_window = window;
   endtask
 
+  // One source of each VC: port 0 in the endpoint's request classes
+  function automatic int vc_source(input int v);
+    if (SWITCH_BUILD || v < 4) return v;
+    return 12 + v;
+  endfunction
+
+  // Set a case of all eight VCs, one source each, with the weights given by byte
+  task automatic set_case_vcs(input string name, input int data_slots, input logic [63:0] weights,
+                              input int warm, input int window);
+    case_name = name;
+    case_data_slots = data_slots;
+    case_count = NVC;
+    for (int v = 0; v < NVC; v++) begin
+      case_srcs[v] = vc_source(v);
+      case_weights[v] = int'(weights[8*v+:8]);
+    end
+    case_by_port = 1'b0;
+    case_warm = warm;
+    case_window = window;
+  endtask
+
   // A capped case has a first source that cannot carry its weight share
   task automatic pick_case(input int c);
     case_capped = 1'b0;
@@ -789,6 +828,11 @@ module tb_tx_packer;
           case_capped = 1'b1;
         end
         11: set_case("weights 3:2, 16-slot", 15, 2, 0, 1, 0, 0, 3, 2, 0, 0, 1'b0, 2000, 20000);
+        // VC 0 can carry only two thirds of the link, the other seven share the rest
+        12: begin
+          set_case_vcs("weights 255 and 3s", 9, {{7{8'd3}}, 8'd255}, 2000, 60000);
+          case_capped = 1'b1;
+        end
         default: begin
           set_case("weights 128:1:2, 5-slot", 4, 3, 0, 1, 2, 0, 128, 1, 2, 0, 1'b0, 2000, 20000);
           case_capped = 1'b1;
@@ -839,7 +883,7 @@ module tb_tx_packer;
     ready_pct = 100;
     lc_up_toggle = 1'b0;
     weight_toggle = 1'b0;
-    for (int c = 0; c < (SWITCH_BUILD ? 13 : 6); c++) begin
+    for (int c = 0; c < (SWITCH_BUILD ? 14 : 6); c++) begin
       pick_case(c);
       on = apply_case_weights();
       $display("tb_tx_packer: %s: VC weights %h, port weights %h, %0d-slot messages", case_name,
@@ -956,6 +1000,77 @@ module tb_tx_packer;
     check(used >= 90.0, $sformatf("%s: %0.2f%% of the link used, under 90%%", name, used));
   endtask
 
+  // Saturated traffic and the settings of the weight cases
+  task automatic set_saturated();
+    set_pools(64, 7552, 7552);
+    ret_min = 20;
+    ret_max = 40;
+    valid_pct = 100;
+    ready_mode = 1;
+    ready_pct = 100;
+    lc_up_toggle = 1'b0;
+    weight_toggle = 1'b0;
+  endtask
+
+  // Eight VCs of 10-slot messages at 255 and 3s, then at 1, 1, 1, 1 and 128, 128,
+  // 128, 128 under the same traffic. The new weights must hold from the change
+  // on, the first window only sets the counters up.
+  task automatic run_weight_change();
+    bit [NSRC-1:0] on;
+    set_saturated();
+    set_case_vcs("weights 255 and 3s", 9, {{7{8'd3}}, 8'd255}, 2000, 60000);
+    on = apply_case_weights();
+    fixed_len = case_data_slots;
+    set_traffic(MIX_FIXED, on);
+    $display("tb_tx_packer: %s: VC weights %h, 10-slot messages", case_name, vc_weight);
+    measure_window(case_name, case_warm, case_window);
+    for (int v = 0; v < NVC; v++)
+      $display(
+          "tb_tx_packer: %s: VC %0d got %0d slots", case_name, v, stat_src_slots[case_srcs[v]]
+      );
+    set_case_vcs("weights changed to 1s and 128s", 9, {{4{8'd128}}, {4{8'd1}}}, 0, 60000);
+    void'(apply_case_weights());
+    $display("tb_tx_packer: VC weights changed to %h at cycle %0d", vc_weight, cycle);
+    measure_window(case_name, case_warm, case_window);
+    check_weighted(case_name, case_count);
+    drain(case_name);
+  endtask
+
+  // One-slot read requests on VC 0, charged their response size (2 to 17 slots),
+  // beside one-slot write responses on VC 4, at equal weights. VC 4 must get at
+  // least half of the charge, or else a message every cycle, which is all its
+  // stream gives at one row a cycle.
+  task automatic run_read_charge();
+    int window = 40000;
+    bit [NSRC-1:0] on = '0;
+    int req_src = vc_source(0);
+    int rsp_src = vc_source(4);
+    real rsp_share, rsp_rate;
+    set_saturated();
+    vc_weight   = {8{8'd1}};
+    port_weight = {4{8'd1}};
+    for (int s = 0; s < NSRC; s++) mix[s] = MIX_FIXED;
+    mix[req_src] = MIX_RD_REQ_ANY;
+    mix[rsp_src] = MIX_WR_RSP;
+    for (int s = 0; s < NSRC; s++) gen_on[s] = s == req_src || s == rsp_src;
+    measure_window("read request charge", 2000, window);
+    rsp_share = percent(stat_src_slots[rsp_src], stat_src_slots[req_src] + stat_src_slots[rsp_src]);
+    rsp_rate = real'(stat_src_msgs[rsp_src]) / real'(window);
+    $display(
+        "tb_tx_packer: read request charge: VC 0 %0d messages charged %0d slots, VC 4 %0d messages charged %0d slots",
+        stat_src_msgs[req_src], stat_src_slots[req_src], stat_src_msgs[rsp_src],
+        stat_src_slots[rsp_src]);
+    $display(
+        "tb_tx_packer: read request charge: VC 4 has %0.2f%% of the charge and %0.3f messages a cycle",
+        rsp_share, rsp_rate);
+    check(rsp_share >= 0.97 * 50.0 || rsp_rate >= 0.97, $sformatf(
+          "read request charge: VC 4 gets %0.2f%% of the charge and %0.3f messages a cycle, under half and under its stream",
+          rsp_share,
+          rsp_rate
+          ));
+    drain("read request charge");
+  endtask
+
   // Stop the credit returns of VC 2 while it sends 60 messages of 17 slots, lower
   // its cap below what it holds, keep the traffic going, then return the credits
   task automatic run_cap_lowered();
@@ -1010,6 +1125,20 @@ module tb_tx_packer;
 
     if ($test$plusargs("cap_lowered")) begin
       run_cap_lowered();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("weight_change")) begin
+      run_weight_change();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("read_charge")) begin
+      run_read_charge();
       $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
       if (errors > 0) $fatal(1);
       $finish;
