@@ -89,47 +89,66 @@ kept as thermometer bits, and the levels are monotone, so the level at that
 count is an AND-OR of the registers.
 
 Up to two messages are granted per cycle, and both debit the tracker in the
-grant cycle. The candidates are ordered in eight tiers by the signs of their
-class and port deficits, and within a tier round robin from the source after a
-pointer. The first grant is the first candidate in that order. The second is
-the last candidate of the same tier that can take a second grant, unless that
-is the first grant itself. When that tier has no other candidate and the
-aligner holds at most one granted row that it has not fetched, the second grant
-is the first candidate of a later tier instead, so that a source that cannot
-fill the link alone (one grant a cycle, one row a cycle into its queue) leaves
-the rest of the flit to the others, and the best placed of them pays for it
-with its deficit. The lead is that short only when the link is running out of
-slots, so a rider never fills the lead and takes a grant cycle from the source
-it rides beside. A second grant on one pool needs room for both at their
-largest size, and a source that can take a second grant can also take a first.
-The tier of each source depends only on registered deficit bits and the pointer
-is a register, so the arbiter orders every pair of sources from them while the
-credit bits are formed. The pointer moves a cycle late to the first grant of a
-cycle whose source is not in the first tier, and never to a second grant from
-the first grant's tier. The grant registers gather the source, size, rows, VC
-and pool behind each pick. The pick lives in ``tbl_tx_arb_pick``.
+grant cycle. The sources are ordered by service counters (below): by the
+counter of their VC, between the ports of one VC by the counter of their port,
+and on equal counters by source number. The first grant goes to the first
+source in that order that can take a grant. The second goes to the first
+source after it that can take a second grant and whose counters are near the
+lowest backlogged ones, that is less than 16 slots of service above them at
+that lowest VC's or port's weight. The two grants of a cycle are then two
+messages from the front of the order, and a VC whose weight is low does not
+ride along with one whose weight is high. While the aligner holds at most one
+granted row that it has not fetched, the second grant may go to any source
+after the first, so that a source that cannot fill the link alone (one grant a
+cycle, one row a cycle into its queue) leaves the rest of the flit to the
+others. Such a grant is charged like any other. A second grant on one pool
+needs room for both at their largest size, and a source that can take a second
+grant can also take a first. The order is kept in registers, one bit for each
+pair of VCs and each pair of ports of one VC, so each pick is an AND-OR of the
+credit bits and registered bits. The grant registers gather the source, size,
+rows, VC and pool behind each pick. The pick lives in ``tbl_tx_arb_pick``.
 
-Deficits are kept per VC and per port within a request VC. A weight w gives a
-quantum of 16w slots, and a weight of 0 counts as 1. The weights are taken
-into flops first, so a new weight acts a cycle after it is written. A message
-is charged its slots, and a read request its response size (one slot plus its
-response data). The levels of a group (the VCs, or the ports of one VC) are
-refilled once no backlogged source of the group has a positive level, and a
-refill adds one quantum to each level at or below zero. A source is backlogged
-while it offers a whole message, or while a row of its next message was taken
-in the last cycle or waits in its stage, so a source whose next message is
-still arriving keeps its turn, and one that stops in mid-message lets the
-others go on. At the class level a whole message that its VC's credit has not
-covered since the last cycle does not count, so a VC stalled by its consumer
-cannot hold back the others, unless its own cap still covers it. A VC that
-waits only for the shared pool's total therefore keeps its turn, and a full
-shared pool does not refill the VC just granted while the others wait. The port bits of a source alone on its VC are
-taken as positive, because the port level only orders the ports of one VC.
-Deficits may go negative and are clamped at -4096 slots, one quantum of the
-largest weight, so a source that borrowed beside a positive one repays its
-debt in later rounds. Only a source that keeps borrowing beside one that
-cannot use its share reaches the floor, and the borrowers there share the rest
-equally, whatever their weights.
+Each VC has a service counter, and so has each source of a request VC in the
+endpoint, for its port within the VC. A grant adds its charge times the
+inverse weight to the counter of its VC and to that of its port. The charge
+is the message's slots, and for a read request its response size (one slot
+plus its response data). The counters are deficits normalized by weight with
+the sign reversed: a source that has had less than its weighted share of the
+charge has the lower counter and comes first, so the sources share the link
+in proportion to their weights.
+
+====================  ==============================================================
+Quantity              Value
+====================  ==============================================================
+inverse weight        round(32768 / w), a weight of 0 taken as 1 (32768 at weight 1)
+counter width         26 bits, compared by the sign of their difference
+level bound           2,097,152 (64 slots of service at weight 1) either side of the
+                      service level
+near span             16 slots of service at the weight of the lowest backlogged
+                      counter
+weight in force       two cycles after ``cfg_vc_weight`` or ``cfg_port_weight``
+                      changes
+order lag             a grant shows in the order two cycles after it is made
+====================  ==============================================================
+
+The service level of a group (the VCs, or the ports of one VC) is the largest
+counter that has been granted. In each cycle a counter below the level is
+lifted to the level when its source is idle or its weight has just changed,
+so a source that was idle, stalled or served at its old weight does not bank
+service. Every other counter is held within the level bound on either side of
+the level, which keeps all counters of a group well within half the counter
+range. A source is backlogged, and is not lifted, while it offers a whole
+message or is writing one. A VC whose stream cannot carry its weight share
+therefore stays below the level while it writes its next message and is
+served as soon as that message is whole, and the others share the rest of
+the link by their weights. At the VC level a whole message that its VC's
+credit has not covered since the last cycle does not count, so a VC stalled by
+its consumer is lifted with the idle ones, unless its own cap still covers it.
+A VC that waits only for the shared pool's total keeps its place. Grants made
+before a new weight is in force are charged at the old weight. Because of the
+order lag, a source that reaches the front may take one more grant than its
+counter allows, which is charged and so evens out. A flush clears every
+counter.
 
 The aligner fetches up to three granted rows per cycle in grant order, each from
 its own bank. Rows of one source lie in consecutive banks, so only a row of
@@ -175,9 +194,9 @@ switch port          6 rows          kept (``KEEP_OPEN_MSG``), see below
 ===================  ==============  ========================================
 
 In the packer unit tests of ``make test``, 64 to 256 B reads and writes in both
-directions use 97.8% of the link in the endpoint's configuration
-(``tx_packer``) and 97.2% in the switch port's (``tx_packer_switch``), and the
-weighted shares stay within 0.1 points of their targets in both. Streamed 64 B
+directions use 99.70% of the link in the endpoint's configuration
+(``tx_packer``) and 99.87% in the switch port's (``tx_packer_switch``), and the
+weighted shares of those tests stay within 0.02 points of their targets. Streamed 64 B
 writes fill every flit with three whole writes, also once their supply is
 steady again after gaps that closed flits early.
 

@@ -1,8 +1,9 @@
 // Transmit arbiter checker
 
 module tbl_tx_arb_chk #(
-    parameter int NSRC  = 20,
-    parameter int SRC_W = 5
+    parameter int NSRC = 20,
+    parameter int SRC_W = 5,
+    parameter logic [NSRC*3-1:0] SRC_VC = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,9 +13,7 @@ module tbl_tx_arb_chk #(
     input logic lead_short,
     input logic [NSRC-1:0] ok1,
     input logic [NSRC-1:0] ok2,
-    input logic [NSRC-1:0] vpos,
-    input logic repl_vc_d,
-    input logic later2,
+    input logic [NSRC-1:0] turn2,
     input logic [NSRC-1:0] desc_head_valid,
     input logic [NSRC-1:0] desc_next_valid,
     input logic [NSRC-1:0] desc_pop,
@@ -26,9 +25,23 @@ module tbl_tx_arb_chk #(
     input logic [2*SRC_W-1:0] gnt_src_q,
     input logic [5:0] gnt_vc_q,
     input logic [1:0] gnt_pool_q,
-    input logic signed [13:0] port_def_q[NSRC],
-    input logic signed [13:0] vc_def_q[8]
+    input logic [9:0] gnt_charge_q,
+    input logic [63:0] cfg_vc_weight,
+    input logic [15:0] vc_inv_q[8],
+    input logic [7:0] vc_backlog_q,
+    input logic [7:0] vc_renew_q,
+    input logic [7:0] vc_near_q,
+    input logic [25:0] vc_tag_q[8],
+    input logic [25:0] vc_level_q,
+    input logic [25:0] port_tag_q[NSRC]
 );
+
+  localparam int TAG_W = 26;
+  localparam logic [TAG_W-1:0] LEVEL_SPAN = 26'd2097152;
+  // The order compares are exact while counters differ by less than half their
+  // range. The rule holds them within LEVEL_SPAN of the service level, which
+  // moves by less than twice that in a cycle.
+  localparam int WINDOW = 1 << 24;
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (desc_pop & ~desc_head_valid) == '0)
@@ -68,47 +81,189 @@ module tbl_tx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid_q[1] |-> gnt_valid_q[0])
   else $error("second grant without a first");
 
-  // Deficits stay between the overdraft bound and one quantum of the largest weight
-  logic def_ok;
+  // Order of two sources from the counters: the lower VC counter, on one VC the
+  // lower port counter, ties to the lower index
+  function automatic bit tag_before(input logic [TAG_W-1:0] a, input logic [TAG_W-1:0] b,
+                                    input bit a_first);
+    logic [TAG_W-1:0] diff;
+    diff = b - a;
+    return (diff == '0) ? a_first : !diff[TAG_W-1];
+  endfunction
+
+  function automatic int vc_of(input int s);
+    return int'(SRC_VC[3*s+:3]);
+  endfunction
+
+  function automatic bit src_before(input int a, input int b);
+    if (vc_of(a) != vc_of(b))
+      return tag_before(vc_tag_q[vc_of(a)], vc_tag_q[vc_of(b)], vc_of(a) < vc_of(b));
+    return tag_before(port_tag_q[a], port_tag_q[b], a < b);
+  endfunction
+
+  function automatic int first_of(input logic [NSRC-1:0] set);
+    int best = -1;
+    for (int s = 0; s < NSRC; s++) if (set[s] && (best < 0 || src_before(s, best))) best = s;
+    return best;
+  endfunction
+
+  // The order registered in one cycle is that of the counters then, so the
+  // picks are checked against the counters directly
+  logic first_cycle_q = 1'b1;
+  always @(posedge clk) first_cycle_q <= !rst_n || lc_flush;
+
+  int want1, want2;
+  logic [NSRC-1:0] cand2;
   always_comb begin
-    def_ok = 1'b1;
-    for (int s = 0; s < NSRC; s++) begin
-      if (port_def_q[s] < -14'sd4096 || port_def_q[s] > 14'sd4080) def_ok = 1'b0;
-    end
-    for (int v = 0; v < 8; v++) begin
-      if (vc_def_q[v] < -14'sd4096 || vc_def_q[v] > 14'sd4080) def_ok = 1'b0;
-    end
+    want1 = first_of(ok1);
+    cand2 = ok2 & (turn2 | {NSRC{lead_short}});
+    if (want1 >= 0) cand2[want1] = 1'b0;
+    want2 = first_of(cand2);
   end
 
-  a_deficit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) def_ok)
-  else $error("deficit out of range");
+  a_pick1_made :
+  assert property (@(posedge clk) disable iff (!rst_n) ok1 != '0 |-> $onehot(pick1))
+  else $error("no first pick while a source can take a grant");
 
-  // Fill the flit from a later tier only while the lead is short, and then
-  // whenever another source can take a second grant
-  a_later_short :
-  assert property (@(posedge clk) disable iff (!rst_n) grant2 && later2 |-> lead_short)
-  else $error("second grant from a later tier while the lead was not short");
+  a_pick1_first :
+  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+      ok1 != '0 |-> pick1 == (NSRC'(1) << want1))
+  else $error("first pick is not the first source of ok1 in the counter order");
 
-  a_fill_short :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant1 && lead_short && (ok2 & ~pick1) != '0 |-> grant2)
-  else $error("second grant left unused while the lead was short");
+  a_pick2_first :
+  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+      pick2 == ((want2 >= 0) ? (NSRC'(1) << want2) : '0))
+  else $error("second pick is not the first near or short-lead source of ok2 after the first pick");
 
-  // Never refill the class levels past a source that is positive and can be granted
-  a_refill_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) repl_vc_d |-> (ok1 & vpos) == '0)
-  else $error("class levels refilled while a positive source could be granted");
+  // Counters charge each grant its charge times the inverse weight of its VC
+  function automatic logic [15:0] inverse_of(input logic [7:0] weight);
+    int w = (weight == 0) ? 1 : int'(weight);
+    return 16'((65536 + w) / (2 * w));
+  endfunction
 
-  // Count cycles of two grants, and of two on one pool
-  longint unsigned cover_later = 0;
+  // Lowest backlogged VC of the last cycle, for the near bits
+  logic [TAG_W-1:0] low_tag_q;
+  logic [15:0] low_inv_q;
+  logic any_backlog_q;
+  always @(posedge clk) begin
+    int low;
+    low = -1;
+    for (int v = 0; v < 8; v++)
+    if (vc_backlog_q[v] && (low < 0 || tag_before(vc_tag_q[v], vc_tag_q[low], v < low))) low = v;
+    any_backlog_q <= low >= 0;
+    low_tag_q <= (low >= 0) ? vc_tag_q[low] : '0;
+    low_inv_q <= (low >= 0) ? vc_inv_q[low] : '0;
+  end
+
+  int since_reset = 0;
+  always @(posedge clk) since_reset <= rst_n ? since_reset + 1 : 0;
+
+  for (genvar v = 0; v < 8; v++) begin : g_vc
+    a_inverse :
+    assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3)
+        vc_inv_q[v] == inverse_of(
+        $past(cfg_vc_weight[8*v+:8], 2)
+    ))
+    else
+      $error(
+          "VC %0d inverse weight %0d is not that of weight %0d",
+          v,
+          vc_inv_q[v],
+          $past(
+              cfg_vc_weight[8*v+:8], 2
+          )
+      );
+
+    logic [TAG_W-1:0] add;
+    always_comb begin
+      add = '0;
+      for (int g = 0; g < 2; g++)
+      if (gnt_valid_q[g] && int'(gnt_vc_q[3*g+:3]) == v)
+        add += TAG_W'(gnt_charge_q[5*g+:5]) * TAG_W'(vc_inv_q[int'(gnt_vc_q[3*g+:3])]);
+    end
+
+    logic [TAG_W-1:0] rel, low_rel;
+    assign rel = vc_tag_q[v] - vc_level_q;
+    assign low_rel = rel + LEVEL_SPAN;
+
+    // Next counter if charged, held at either bound or lifted to the level
+    logic [TAG_W-1:0] charged_q, floored_q, capped_q, lifted_q;
+    logic may_floor_q, may_cap_q, may_lift_q, kept_q;
+    always @(posedge clk) begin
+      charged_q <= vc_tag_q[v] + add;
+      floored_q <= vc_level_q - LEVEL_SPAN + add;
+      capped_q <= vc_level_q + LEVEL_SPAN + add;
+      lifted_q <= vc_level_q + add;
+      may_floor_q <= low_rel[TAG_W-1];
+      may_cap_q <= !rel[TAG_W-1] && rel >= LEVEL_SPAN;
+      may_lift_q <= (!vc_backlog_q[v] || vc_renew_q[v]) && rel[TAG_W-1];
+      kept_q <= vc_backlog_q[v] && !vc_renew_q[v];
+    end
+
+    logic [TAG_W-1:0] rel_low;
+    assign rel_low = charged_q - low_tag_q;
+
+    a_tag_step :
+    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q)
+        vc_tag_q[v] == charged_q || (may_floor_q && vc_tag_q[v] == floored_q) ||
+        (may_cap_q && vc_tag_q[v] == capped_q) || (may_lift_q && vc_tag_q[v] == lifted_q))
+    else $error("VC %0d counter moved other than by its charge, a bound or a lift", v);
+
+    // A backlogged VC is only held at a bound, never lifted to the level
+    a_pull_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q)
+        kept_q && vc_tag_q[v] != charged_q |->
+        (may_floor_q && vc_tag_q[v] == floored_q) || (may_cap_q && vc_tag_q[v] == capped_q))
+    else $error("backlogged VC %0d lifted to the level", v);
+
+    a_tag_window :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(
+        rel
+    ) < WINDOW && $signed(
+        rel
+    ) > -WINDOW)
+    else
+      $error(
+          "VC %0d counter %0d is out of the window around the level %0d", v, vc_tag_q[v], vc_level_q
+      );
+
+    a_near :
+    assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+        vc_near_q[v] == (!any_backlog_q || rel_low[TAG_W-1] || rel_low < (TAG_W'(low_inv_q) << 4)))
+    else $error("VC %0d near bit does not match its counter", v);
+  end
+
+  // Port counters of one VC stay within the window of each other
+  logic port_window_ok;
+  always_comb begin
+    port_window_ok = 1'b1;
+    for (int a = 0; a < NSRC; a++)
+    for (int b = 0; b < NSRC; b++)
+    if (a != b && vc_of(
+            a
+        ) == vc_of(
+            b
+        ) && ($signed(
+            port_tag_q[a] - port_tag_q[b]
+        ) >= WINDOW || $signed(
+            port_tag_q[a] - port_tag_q[b]
+        ) <= -WINDOW))
+      port_window_ok = 1'b0;
+  end
+
+  a_port_window :
+  assert property (@(posedge clk) disable iff (!rst_n) port_window_ok)
+  else $error("port counters of one VC out of the window of each other");
+
+  // Count cycles of two grants, on one pool, and second grants on a short lead
+  longint unsigned cover_short2 = 0;
   longint unsigned cover_two_grants = 0;
   longint unsigned cover_two_one_pool = 0;
+  longint unsigned cover_floor = 0;
   wire same_pool = gnt_pool_q[0] == gnt_pool_q[1] &&
       (gnt_pool_q[0] || gnt_vc_q[2:0] == gnt_vc_q[5:3]);
 
   always @(posedge clk) begin
-    if (rst_n && grant2 && later2) cover_later <= cover_later + 1;
+    if (rst_n && grant2 && (pick2 & ~turn2) != '0) cover_short2 <= cover_short2 + 1;
     if (rst_n && gnt_valid_q == 2'b11) begin
       cover_two_grants <= cover_two_grants + 1;
       if (same_pool) cover_two_one_pool <= cover_two_one_pool + 1;
@@ -117,17 +272,18 @@ module tbl_tx_arb_chk #(
 
   final
     $display(
-        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants from a later tier",
+        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants on a short lead only",
         cover_two_grants,
         cover_two_one_pool,
-        cover_later
+        cover_short2
     );
 
 endmodule
 
 bind tbl_tx_arb tbl_tx_arb_chk #(
-    .NSRC (NSRC),
-    .SRC_W(SRC_W)
+    .NSRC  (NSRC),
+    .SRC_W (SRC_W),
+    .SRC_VC(SRC_VC)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -137,9 +293,7 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .lead_short     (lead_short),
     .ok1            (ok1),
     .ok2            (ok2),
-    .vpos           (vpos),
-    .repl_vc_d      (repl_vc_d),
-    .later2         (later2),
+    .turn2          (turn2),
     .desc_head_valid(desc_head_valid),
     .desc_next_valid(desc_next_valid),
     .desc_pop       (desc_pop),
@@ -151,6 +305,13 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .gnt_src_q      (gnt_src_q),
     .gnt_vc_q       (gnt_vc_q),
     .gnt_pool_q     (gnt_pool_q),
-    .port_def_q     (port_def_q),
-    .vc_def_q       (vc_def_q)
+    .gnt_charge_q   (gnt_charge_q),
+    .cfg_vc_weight  (cfg_vc_weight),
+    .vc_inv_q       (vc_inv_q),
+    .vc_backlog_q   (vc_backlog_q),
+    .vc_renew_q     (vc_renew_q),
+    .vc_near_q      (vc_near_q),
+    .vc_tag_q       (vc_tag_q),
+    .vc_level_q     (vc_level_q),
+    .port_tag_q     (port_tag_q)
 );

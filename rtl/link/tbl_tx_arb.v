@@ -54,8 +54,6 @@ module tbl_tx_arb #(
 
   localparam integer NVC = TBL_NUM_VC;
   localparam integer AV_W = 15;
-  localparam integer DEF_W = 14;
-  localparam signed [DEF_W-1:0] DEF_FLOOR = -14'sd4096;
   localparam signed [AV_W-1:0] LEVEL_STEP = TBL_MSG_MAX_SLOTS[AV_W-1:0];
   localparam signed [AV_W-1:0] LEVEL_STEP2 = 2 * LEVEL_STEP;
   localparam signed [AV_W-1:0] LEVEL_STEP3 = 3 * LEVEL_STEP;
@@ -237,26 +235,6 @@ module tbl_tx_arb #(
   reg [NVC-1:0] res_ge1_q, res_ge2_q, cap_ge1_q, cap_ge2_q;
   reg sh_ge1_q, sh_ge2_q;
 
-  // Keep two sign bits per deficit, positive now and positive after one more
-  // quantum. The port level only orders the ports of one VC, so a source alone
-  // on its VC takes its port bits as set. While a replenish is being applied its result is not yet in the
-  // registers, so the second bit stands in for the first. The positive bit is
-  // registered with that stand-in already applied, so the tiers start from flops.
-  reg [NVC-1:0] vc_pos_q, vc_rpos_q;
-  reg [NSRC-1:0] port_pos_q, port_rpos_q;
-  reg gnt_repl_vc_q;
-  reg [NVC-1:0] gnt_repl_port_q;
-  reg [NSRC-1:0] vpos, vrpos, ppos, prpos;
-  integer ps;
-  always @(*) begin
-    for (ps = 0; ps < NSRC; ps = ps + 1) begin
-      vpos[ps]  = vc_pos_q[SRC_VC[3*ps+:3]];
-      vrpos[ps] = vc_rpos_q[SRC_VC[3*ps+:3]];
-      ppos[ps]  = port_pos_q[ps] | LONE[ps];
-      prpos[ps] = port_rpos_q[ps] | LONE[ps];
-    end
-  end
-
   // Credit for the first pick, and for a second pick that must leave room for
   // the first at its largest size on every pool and cap, so the two picks are
   // made side by side rather than one after the other. The levels are monotone,
@@ -309,10 +287,183 @@ module tbl_tx_arb #(
     end
   end
 
+  // Inverse weights round(32768 / w), a weight of 0 taken as 1. The quotient
+  // never exceeds 32768, so its upper bits are dropped.
+  localparam integer INV_W = 16;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [256*INV_W-1:0] inverse_table;
+    input integer unused;
+    integer w, weight, quotient;
+    begin
+      inverse_table = {256 * INV_W{1'b0}};
+      for (w = 0; w < 256; w = w + 1) begin
+        weight = (w == 0) ? 1 : w;
+        quotient = (65536 + weight) / (2 * weight);
+        inverse_table[INV_W*w+:INV_W] = quotient[INV_W-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [256*INV_W-1:0] INVERSE = inverse_table(0);
+  localparam [INV_W-1:0] INVERSE_ONE = 16'd32768;
+
+  // Service counters. Every counter is held within LEVEL_SPAN of the service
+  // level, so counters differ by far less than the half range of the modular
+  // compares. LEVEL_SPAN is 64 slots of service at weight 1, over three of the
+  // largest charges, so sources that take turns stay clear of it.
+  localparam integer TAG_W = 26;
+  localparam integer PROD_W = 21;
+  localparam integer SPAN_BIT = 21;
+  localparam [TAG_W-1:0] LEVEL_SPAN = 26'd1 << SPAN_BIT;
+  localparam integer SPAN_SHIFT = 4;
+
+  // Sixteen slots of service at a weight
+  function automatic [TAG_W-1:0] span_of;
+    input [INV_W-1:0] inverse;
+    begin
+      span_of = {{(TAG_W - INV_W - SPAN_SHIFT) {1'b0}}, inverse, {SPAN_SHIFT{1'b0}}};
+    end
+  endfunction
+
+  // Modular order of two counters
+  function automatic tag_le;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    reg [TAG_W-1:0] diff;
+    begin
+      diff   = b - a;
+      tag_le = ~diff[TAG_W-1];
+    end
+  endfunction
+
+  // Counter of the next cycle: lift a counter below the service level to the
+  // level while its source is idle or its weight has just changed, hold it
+  // within LEVEL_SPAN of the level otherwise, then add the grants
+  function automatic [TAG_W-1:0] tag_next_of;
+    input [TAG_W-1:0] tag;
+    input [TAG_W-1:0] level;
+    input lift;
+    input [PROD_W-1:0] add;
+    reg [TAG_W-1:0] rel, base;
+    begin
+      rel = tag - level;
+      if (lift && rel[TAG_W-1]) base = level;
+      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT])) base = level - LEVEL_SPAN;
+      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT]) base = level + LEVEL_SPAN;
+      else base = tag;
+      tag_next_of = base + {{(TAG_W - PROD_W) {1'b0}}, add};
+    end
+  endfunction
+
+  // A counter within 16 slots of service of the lowest backlogged counter, at
+  // that one's weight, may take a second grant in a cycle
+  function automatic near_of;
+    input [TAG_W-1:0] tag;
+    input [TAG_W-1:0] lowest;
+    input [INV_W-1:0] lowest_inverse;
+    reg [TAG_W-1:0] rel;
+    begin
+      rel = tag - lowest;
+      near_of = rel[TAG_W-1] | (rel < span_of(lowest_inverse));
+    end
+  endfunction
+
+  // Register the weights, then their inverses
+  reg [63:0] vc_weight_q;
+  reg [31:0] port_weight_q;
+  reg [INV_W-1:0] vc_inv_q[0:NVC-1];
+  reg [INV_W-1:0] port_inv_q[0:3];
+  reg [INV_W-1:0] vc_inv_d[0:NVC-1];
+  reg [INV_W-1:0] port_inv_d[0:3];
+  integer iw;
+  always @(*) begin
+    for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_d[iw] = INVERSE[INV_W*vc_weight_q[8*iw+:8]+:INV_W];
+    for (iw = 0; iw < 4; iw = iw + 1) port_inv_d[iw] = INVERSE[INV_W*port_weight_q[8*iw+:8]+:INV_W];
+  end
+
+  // Mark a VC or port whose inverse weight changes, for one cycle
+  reg [NVC-1:0] vc_renew_q;
+  reg [3:0] port_renew_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc_weight_q   <= {8{8'd1}};
+      port_weight_q <= {4{8'd1}};
+      for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_q[iw] <= INVERSE_ONE;
+      for (iw = 0; iw < 4; iw = iw + 1) port_inv_q[iw] <= INVERSE_ONE;
+      vc_renew_q   <= {NVC{1'b0}};
+      port_renew_q <= 4'd0;
+    end else begin
+      vc_weight_q   <= cfg_vc_weight;
+      port_weight_q <= cfg_port_weight;
+      for (iw = 0; iw < NVC; iw = iw + 1) begin
+        vc_inv_q[iw]   <= vc_inv_d[iw];
+        vc_renew_q[iw] <= vc_inv_d[iw] != vc_inv_q[iw];
+      end
+      for (iw = 0; iw < 4; iw = iw + 1) begin
+        port_inv_q[iw]   <= port_inv_d[iw];
+        port_renew_q[iw] <= port_inv_d[iw] != port_inv_q[iw];
+      end
+    end
+  end
+
+  // Backlogged sources. A source is backlogged while it offers a whole message
+  // or is writing one, so a source that cannot carry its share keeps its low
+  // counter between messages. At the VC level a whole message that its credit
+  // has not covered since the last cycle does not count, so a VC stalled by its
+  // consumer is lifted with the idle ones. One that its own cap still covers
+  // counts, so a VC that waits only for the shared pool keeps its place.
+  reg [NSRC-1:0] offer_seen_q;
+  wire [NSRC-1:0] port_backlog = stay_valid | desc_open;
+  wire [NSRC-1:0] vc_backlog = ok1 | cap1 | (stay_valid & ~offer_seen_q) | desc_open;
+  reg [NVC-1:0] vc_backlog_d;
+  integer bv;
+  always @(*) begin
+    for (bv = 0; bv < NVC; bv = bv + 1) vc_backlog_d[bv] = |(vc_backlog & vc_members(bv[2:0]));
+  end
+
+  reg [ NVC-1:0] vc_backlog_q;
+  reg [NSRC-1:0] port_backlog_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_seen_q   <= {NSRC{1'b0}};
+      vc_backlog_q   <= {NVC{1'b0}};
+      port_backlog_q <= {NSRC{1'b0}};
+    end else if (lc_flush) begin
+      offer_seen_q   <= {NSRC{1'b0}};
+      vc_backlog_q   <= {NVC{1'b0}};
+      port_backlog_q <= {NSRC{1'b0}};
+    end else begin
+      offer_seen_q   <= stay_valid;
+      vc_backlog_q   <= vc_backlog_d;
+      port_backlog_q <= port_backlog;
+    end
+  end
+
+  // Order of the sources from registered bits. Row s of ahead holds the sources
+  // that come before source s: a lower VC counter, or on one VC a lower port
+  // counter, with ties to the lower index.
+  reg [NVC*NVC-1:0] vc_before_q;
+  reg [NSRC*NSRC-1:0] port_before_q;
+  reg [NVC-1:0] vc_near_q;
+  reg [NSRC-1:0] port_near_q;
+  reg [NSRC*NSRC-1:0] ahead;
+  reg [NSRC-1:0] turn2;
+  integer sa, sb;
+  always @(*) begin
+    for (sa = 0; sa < NSRC; sa = sa + 1) begin
+      turn2[sa] = vc_near_q[SRC_VC[3*sa+:3]] & (LONE[sa] | port_near_q[sa]);
+      for (sb = 0; sb < NSRC; sb = sb + 1) begin
+        if (sa == sb) ahead[NSRC*sa+sb] = 1'b0;
+        else if (SRC_VC[3*sa+:3] != SRC_VC[3*sb+:3])
+          ahead[NSRC*sa+sb] = vc_before_q[{SRC_VC[3*sb+:3], SRC_VC[3*sa+:3]}];
+        else ahead[NSRC*sa+sb] = port_before_q[NSRC*sb+sa];
+      end
+    end
+  end
+
   // Find the picks
   wire [NSRC-1:0] pick1, pick2;
-  wire top1, later2;
-  reg [NSRC-1:0] after_q;
   wire [NVC-1:0] f_vc1, f_vc2, s_res1, s_res2, s_cap1, s_cap2;
   wire s_sh1, s_sh2, s_any2;
   wire [MSG_W-1:0] msg1, msg2;
@@ -327,17 +478,12 @@ module tbl_tx_arb #(
       .res1      (res1),
       .ok2       (ok2),
       .res2      (res2),
-      .vpos      (vpos),
-      .vrpos     (vrpos),
-      .ppos      (ppos),
-      .prpos     (prpos),
-      .offer_msg (offer_msg),
-      .after     (after_q),
+      .turn2     (turn2),
       .lead_short(lead_short),
+      .ahead     (ahead),
+      .offer_msg (offer_msg),
       .pick1     (pick1),
       .pick2     (pick2),
-      .top1      (top1),
-      .later2    (later2),
       .f_vc1     (f_vc1),
       .f_vc2     (f_vc2),
       .s_res1    (s_res1),
@@ -351,8 +497,8 @@ module tbl_tx_arb #(
       .msg2      (msg2)
   );
 
-  // Grant only while the link is up and the aligner has room. The last tier
-  // holds every candidate, so a first grant is made whenever any source can.
+  // Grant only while the link is up and the aligner has room. The first pick
+  // takes any candidate, so a first grant is made whenever any source can.
   wire enable = lc_up & grant_room & ~lc_flush;
   wire grant1 = enable & |ok1;
   wire grant2 = enable & s_any2;
@@ -363,52 +509,6 @@ module tbl_tx_arb #(
   // Draw a grant on the shared pool when its reserved pool does not cover it
   wire pool1 = s_sh1;
   wire pool2 = s_sh2;
-
-  // Refill the levels of a group (all VCs, or the ports of one VC) once no
-  // backlogged source of the group has a positive level. A source is backlogged
-  // while it offers a whole message or is writing one, so a positive source
-  // whose next message is still arriving keeps its turn. At the VC level a
-  // whole message that its credit has not covered since the last cycle does not
-  // count, so a VC stalled by its consumer cannot hold the others back. One that
-  // its own cap still covers counts, so a full shared pool does not refill the
-  // VC just granted while the others wait for the pool. Skip the
-  // cycle after a refill because the positive bits lag by one cycle.
-  reg [NSRC-1:0] offer_seen_q;
-  wire [NSRC-1:0] backlog = stay_valid | desc_open;
-  wire [NSRC-1:0] vc_backlog = ok1 | cap1 | (stay_valid & ~offer_seen_q) | desc_open;
-  wire refill_on = lc_up & ~lc_flush;
-  wire repl_vc_d = refill_on & ~gnt_repl_vc_q & (|vc_backlog) & ~|(vc_backlog & vpos);
-  reg [NVC-1:0] repl_port_d;
-  integer rg;
-  always @(*) begin
-    for (rg = 0; rg < NVC; rg = rg + 1)
-    repl_port_d[rg] = refill_on & ~gnt_repl_port_q[rg] &
-        (|(backlog & vc_members(rg[2:0]))) & ~|(backlog & vc_members(rg[2:0]) & ppos);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) offer_seen_q <= {NSRC{1'b0}};
-    else if (lc_flush) offer_seen_q <= {NSRC{1'b0}};
-    else offer_seen_q <= stay_valid;
-  end
-
-  // Move the round-robin pointer to the first grant of a cycle outside tier 0,
-  // but never to a second grant from the first one's tier. It moves a cycle
-  // late, from the registered picks, to keep the prefix off the pick path.
-  reg top1_q, later2_q;
-  wire [NSRC-1:0] turn_src = (|pick1_q & ~top1_q) ? pick1_q : (later2_q ? pick2_q : {NSRC{1'b0}});
-  reg [NSRC-1:0] after_d;
-  integer ad;
-  always @(*) begin
-    after_d[0] = 1'b0;
-    for (ad = 1; ad < NSRC; ad = ad + 1) after_d[ad] = after_d[ad-1] | turn_src[ad-1];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) after_q <= {NSRC{1'b0}};
-    else if (lc_flush) after_q <= {NSRC{1'b0}};
-    else if (|turn_src) after_q <= after_d;
-  end
 
   wire [SRC_W-1:0] src1 = msg1[16+:SRC_W];
   wire [SRC_W-1:0] src2 = msg2[16+:SRC_W];
@@ -443,12 +543,8 @@ module tbl_tx_arb #(
       gnt_charge_q <= 10'd0;
       gnt_rows_q <= 4'd0;
       gnt_last_q <= 8'd0;
-      gnt_repl_vc_q <= 1'b0;
-      gnt_repl_port_q <= {NVC{1'b0}};
       pick1_q <= {NSRC{1'b0}};
       pick2_q <= {NSRC{1'b0}};
-      top1_q <= 1'b0;
-      later2_q <= 1'b0;
       res_ge1_q <= {NVC{1'b0}};
       res_ge2_q <= {NVC{1'b0}};
       cap_ge1_q <= {NVC{1'b0}};
@@ -470,13 +566,9 @@ module tbl_tx_arb #(
       gnt_charge_q <= {charge2, charge1};
       gnt_rows_q <= {rows2, rows1};
       gnt_last_q <= {last2, last1};
-      gnt_repl_vc_q <= repl_vc_d;
-      gnt_repl_port_q <= repl_port_d;
       // A pick is empty when its grant is not made, so only the enable gates it
       pick1_q <= enable ? pick1 : {NSRC{1'b0}};
       pick2_q <= enable ? pick2 : {NSRC{1'b0}};
-      top1_q <= top1;
-      later2_q <= enable & later2;
       res_ge1_q <= {NVC{enable}} & (s_res1 | s_res2);
       res_ge2_q <= {NVC{enable}} & s_res1 & s_res2;
       cap_ge1_q <= {NVC{enable}} & (s_cap1 | s_cap2);
@@ -492,127 +584,173 @@ module tbl_tx_arb #(
     end
   end
 
-  // Quanta in slots, a weight of 0 taken as 1
-  function automatic [7:0] weight_or_one;
-    input [7:0] weight;
-    begin
-      weight_or_one = {weight[7:1], weight[0] | ~|weight};
-    end
-  endfunction
+  // Charge each grant its slots, or a read request its response size, times
+  // the inverse weight of its VC and of its port
+  wire [2:0] gvc1 = gnt_vc_q[2:0];
+  wire [2:0] gvc2 = gnt_vc_q[5:3];
+  wire [PROD_W-1:0] vc_prod1 = gnt_charge_q[4:0] * vc_inv_q[gvc1];
+  wire [PROD_W-1:0] vc_prod2 = gnt_charge_q[9:5] * vc_inv_q[gvc2];
 
-  // Register the weights, so the deficit sums start from flops
-  reg [63:0] vc_weight_q;
-  reg [31:0] port_weight_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vc_weight_q   <= {8{8'd1}};
-      port_weight_q <= {4{8'd1}};
-    end else begin
-      vc_weight_q   <= cfg_vc_weight;
-      port_weight_q <= cfg_port_weight;
-    end
-  end
-
-  reg signed [DEF_W-1:0] vc_quantum  [ 0:NVC-1];
-  reg signed [DEF_W-1:0] port_quantum[0:NSRC-1];
-  integer qv, qs;
+  // Multiply per source, by the inverse of its own port, to keep the port decode
+  // off the counter path
+  reg [4:0] port_charge[0:NSRC-1];
+  integer gp;
   always @(*) begin
-    for (qv = 0; qv < NVC; qv = qv + 1)
-    vc_quantum[qv] = $signed({2'b00, weight_or_one(vc_weight_q[8*qv+:8]), 4'd0});
-    for (qs = 0; qs < NSRC; qs = qs + 1)
-    port_quantum[qs] = $signed({2'b00, weight_or_one(port_weight_q[8*SRC_PORT[2*qs+:2]+:8]), 4'd0});
+    for (gp = 0; gp < NSRC; gp = gp + 1)
+    port_charge[gp] = pick1_q[gp] ? gnt_charge_q[4:0] : (pick2_q[gp] ? gnt_charge_q[9:5] : 5'd0);
   end
 
-  // Next deficit of one level, formed with the refill and the look-ahead sum in
-  // parallel. Both levels clamp at a floor of one largest quantum. A source that
-  // borrowed beside a positive one repays its debt in later rounds, and only one
-  // that keeps borrowing beside a source that cannot use its share has the rest
-  // forgiven.
-  function automatic [DEF_W+1:0] deficit_next;
-    input signed [DEF_W-1:0] deficit;
-    input [5:0] charge;
-    input signed [DEF_W-1:0] quantum;
-    input refill;
-    reg signed [DEF_W-1:0] base, plus1, plus2, next;
-    reg next_rpos;
-    begin
-      base = deficit - $signed({{(DEF_W - 6) {1'b0}}, charge});
-      plus1 = base + quantum;
-      plus2 = plus1 + quantum;
-      next = (refill && deficit <= 0) ? plus1 : base;
-      next_rpos = (refill && deficit <= 0) ? (plus2 > 0) : (plus1 > 0);
-      if (next < DEF_FLOOR) begin
-        next = DEF_FLOOR;
-        next_rpos = quantum > -DEF_FLOOR;
+  // VC counters and the service level, the largest counter granted. A VC that
+  // runs ahead on second grants raises the level and so lifts the others with
+  // it, which keeps their order rather than holding it at the upper bound. The
+  // order bits are formed from the new counters in the same cycle, so a grant
+  // shows in the order two cycles after it is made. The near bits take the
+  // charged counter before it is held or lifted, which keeps the level compare
+  // off their path.
+  reg [TAG_W-1:0] vc_tag_q[0:NVC-1];
+  reg [TAG_W-1:0] vc_level_q;
+  reg [TAG_W-1:0] vc_tag_d[0:NVC-1];
+  reg [TAG_W-1:0] vc_charged[0:NVC-1];
+  reg [TAG_W-1:0] vc_level_d;
+  reg [PROD_W-1:0] vc_add;
+  reg [NVC-1:0] vc_lowest;
+  reg [TAG_W-1:0] vc_low_tag;
+  reg [INV_W-1:0] vc_low_inv;
+  integer tv, tu;
+  always @(*) begin
+    vc_low_tag = {TAG_W{1'b0}};
+    vc_low_inv = {INV_W{1'b0}};
+    for (tv = 0; tv < NVC; tv = tv + 1) begin
+      vc_lowest[tv] = vc_backlog_q[tv];
+      for (tu = 0; tu < NVC; tu = tu + 1)
+      if (vc_backlog_q[tu] && vc_before_q[NVC*tu+tv]) vc_lowest[tv] = 1'b0;
+      if (vc_lowest[tv]) begin
+        vc_low_tag = vc_low_tag | vc_tag_q[tv];
+        vc_low_inv = vc_low_inv | vc_inv_q[tv];
       end
-      deficit_next = {next > 0, next_rpos, next};
     end
-  endfunction
-
-  // Class deficits
-  reg signed [DEF_W-1:0] vc_def_q[0:NVC-1];
-  reg [DEF_W+1:0] vc_next[0:NVC-1];
-  reg [5:0] vc_charge;
-  integer dv, dg;
-  always @(*) begin
-    for (dv = 0; dv < NVC; dv = dv + 1) begin
-      vc_charge = 6'd0;
-      for (dg = 0; dg < 2; dg = dg + 1)
-      if (gnt_valid_q[dg] && gnt_vc_q[3*dg+:3] == dv[2:0])
-        vc_charge = vc_charge + {1'b0, gnt_charge_q[5*dg+:5]};
-      vc_next[dv] = deficit_next(vc_def_q[dv], vc_charge, vc_quantum[dv], gnt_repl_vc_q);
+    vc_level_d = vc_level_q;
+    if (gnt_valid_q[0] && !tag_le(vc_tag_q[gvc1], vc_level_d)) vc_level_d = vc_tag_q[gvc1];
+    if (gnt_valid_q[1] && !tag_le(vc_tag_q[gvc2], vc_level_d)) vc_level_d = vc_tag_q[gvc2];
+    for (tv = 0; tv < NVC; tv = tv + 1) begin
+      vc_add = {PROD_W{1'b0}};
+      if (gnt_valid_q[0] && gvc1 == tv[2:0]) vc_add = vc_add + vc_prod1;
+      if (gnt_valid_q[1] && gvc2 == tv[2:0]) vc_add = vc_add + vc_prod2;
+      vc_charged[tv] = vc_tag_q[tv] + {{(TAG_W - PROD_W) {1'b0}}, vc_add};
+      vc_tag_d[tv] =
+          tag_next_of(vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv], vc_add);
     end
   end
 
-  integer rv;
+  integer rv, ru;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (rv = 0; rv < NVC; rv = rv + 1) vc_def_q[rv] <= {DEF_W{1'b0}};
-      vc_pos_q  <= {NVC{1'b0}};
-      vc_rpos_q <= {NVC{1'b0}};
+      for (rv = 0; rv < NVC; rv = rv + 1) vc_tag_q[rv] <= {TAG_W{1'b0}};
+      vc_level_q <= {TAG_W{1'b0}};
+      for (rv = 0; rv < NVC; rv = rv + 1)
+      for (ru = 0; ru < NVC; ru = ru + 1) vc_before_q[NVC*rv+ru] <= rv < ru;
+      vc_near_q <= {NVC{1'b1}};
     end else if (lc_flush) begin
-      for (rv = 0; rv < NVC; rv = rv + 1) vc_def_q[rv] <= {DEF_W{1'b0}};
-      vc_pos_q  <= {NVC{1'b0}};
-      vc_rpos_q <= {NVC{1'b0}};
+      for (rv = 0; rv < NVC; rv = rv + 1) vc_tag_q[rv] <= {TAG_W{1'b0}};
+      vc_level_q <= {TAG_W{1'b0}};
+      for (rv = 0; rv < NVC; rv = rv + 1)
+      for (ru = 0; ru < NVC; ru = ru + 1) vc_before_q[NVC*rv+ru] <= rv < ru;
+      vc_near_q <= {NVC{1'b1}};
     end else begin
+      for (rv = 0; rv < NVC; rv = rv + 1) vc_tag_q[rv] <= vc_tag_d[rv];
+      vc_level_q <= vc_level_d;
       for (rv = 0; rv < NVC; rv = rv + 1) begin
-        vc_def_q[rv]  <= vc_next[rv][DEF_W-1:0];
-        vc_rpos_q[rv] <= vc_next[rv][DEF_W];
-        vc_pos_q[rv]  <= vc_next[rv][DEF_W+1] | (repl_vc_d & vc_next[rv][DEF_W]);
+        vc_near_q[rv] <= ~|vc_backlog_q | near_of(vc_charged[rv], vc_low_tag, vc_low_inv);
+        for (ru = 0; ru < NVC; ru = ru + 1) begin
+          if (rv == ru) vc_before_q[NVC*rv+ru] <= 1'b0;
+          else if (rv < ru) vc_before_q[NVC*rv+ru] <= tag_le(vc_tag_d[rv], vc_tag_d[ru]);
+          else vc_before_q[NVC*rv+ru] <= ~tag_le(vc_tag_d[ru], vc_tag_d[rv]);
+        end
       end
     end
   end
 
-  // Port deficits, one per source
-  reg signed [DEF_W-1:0] port_def_q[0:NSRC-1];
-  reg [DEF_W+1:0] port_next[0:NSRC-1];
-  reg [5:0] port_charge;
-  integer ds;
+  // Port counters of the sources that share a VC, with a service level per VC
+  reg [TAG_W-1:0] port_tag_q  [0:NSRC-1];
+  reg [TAG_W-1:0] port_level_q[ 0:NVC-1];
+  reg [TAG_W-1:0] port_tag_d  [0:NSRC-1];
+  reg [TAG_W-1:0] port_charged[0:NSRC-1];
+  reg [TAG_W-1:0] port_level_d[ 0:NVC-1];
+  reg [TAG_W-1:0] granted1, granted2;
+  reg [PROD_W-1:0] port_add;
+  reg [  NSRC-1:0] port_lowest;
+  reg [ TAG_W-1:0] port_low_tag[0:NVC-1];
+  reg [ INV_W-1:0] port_low_inv[0:NVC-1];
+  integer ts, tt;
   always @(*) begin
-    for (ds = 0; ds < NSRC; ds = ds + 1) begin
-      port_charge = pick1_q[ds] ? {1'b0, gnt_charge_q[4:0]} :
-          (pick2_q[ds] ? {1'b0, gnt_charge_q[9:5]} : 6'd0);
-      port_next[ds] = deficit_next(port_def_q[ds], port_charge, port_quantum[ds],
-                                   gnt_repl_port_q[SRC_VC[3*ds+:3]]);
+    for (ts = 0; ts < NVC; ts = ts + 1) begin
+      port_low_tag[ts] = {TAG_W{1'b0}};
+      port_low_inv[ts] = {INV_W{1'b0}};
+    end
+    for (ts = 0; ts < NSRC; ts = ts + 1) begin
+      port_lowest[ts] = port_backlog_q[ts] & ~LONE[ts];
+      for (tt = 0; tt < NSRC; tt = tt + 1)
+      if (port_backlog_q[tt] && port_before_q[NSRC*tt+ts]) port_lowest[ts] = 1'b0;
+      if (port_lowest[ts]) begin
+        port_low_tag[SRC_VC[3*ts+:3]] = port_low_tag[SRC_VC[3*ts+:3]] | port_tag_q[ts];
+        port_low_inv[SRC_VC[3*ts+:3]] = port_low_inv[SRC_VC[3*ts+:3]] |
+            port_inv_q[SRC_PORT[2*ts+:2]];
+      end
+    end
+    granted1 = {TAG_W{1'b0}};
+    granted2 = {TAG_W{1'b0}};
+    for (ts = 0; ts < NSRC; ts = ts + 1) begin
+      if (pick1_q[ts] && !LONE[ts]) granted1 = granted1 | port_tag_q[ts];
+      if (pick2_q[ts] && !LONE[ts]) granted2 = granted2 | port_tag_q[ts];
+    end
+    for (ts = 0; ts < NVC; ts = ts + 1) begin
+      port_level_d[ts] = port_level_q[ts];
+      if (|(pick1_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted1, port_level_d[ts]))
+        port_level_d[ts] = granted1;
+      if (|(pick2_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted2, port_level_d[ts]))
+        port_level_d[ts] = granted2;
+    end
+    for (ts = 0; ts < NSRC; ts = ts + 1) begin
+      port_add = port_charge[ts] * port_inv_q[SRC_PORT[2*ts+:2]];
+      port_charged[ts] = port_tag_q[ts] + {{(TAG_W - PROD_W) {1'b0}}, port_add};
+      port_tag_d[ts] = tag_next_of(
+        port_tag_q[ts],
+        port_level_q[SRC_VC[3*ts+:3]],
+        ~port_backlog_q[ts] | port_renew_q[SRC_PORT[2*ts+:2]],
+        port_add
+      );
     end
   end
 
-  integer rs;
+  integer rs, rt;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (rs = 0; rs < NSRC; rs = rs + 1) port_def_q[rs] <= {DEF_W{1'b0}};
-      port_pos_q  <= {NSRC{1'b0}};
-      port_rpos_q <= {NSRC{1'b0}};
+      for (rs = 0; rs < NSRC; rs = rs + 1) port_tag_q[rs] <= {TAG_W{1'b0}};
+      for (rs = 0; rs < NVC; rs = rs + 1) port_level_q[rs] <= {TAG_W{1'b0}};
+      for (rs = 0; rs < NSRC; rs = rs + 1)
+      for (rt = 0; rt < NSRC; rt = rt + 1) port_before_q[NSRC*rs+rt] <= rs < rt;
+      port_near_q <= {NSRC{1'b1}};
     end else if (lc_flush) begin
-      for (rs = 0; rs < NSRC; rs = rs + 1) port_def_q[rs] <= {DEF_W{1'b0}};
-      port_pos_q  <= {NSRC{1'b0}};
-      port_rpos_q <= {NSRC{1'b0}};
+      for (rs = 0; rs < NSRC; rs = rs + 1) port_tag_q[rs] <= {TAG_W{1'b0}};
+      for (rs = 0; rs < NVC; rs = rs + 1) port_level_q[rs] <= {TAG_W{1'b0}};
+      for (rs = 0; rs < NSRC; rs = rs + 1)
+      for (rt = 0; rt < NSRC; rt = rt + 1) port_before_q[NSRC*rs+rt] <= rs < rt;
+      port_near_q <= {NSRC{1'b1}};
     end else begin
+      for (rs = 0; rs < NSRC; rs = rs + 1)
+      port_tag_q[rs] <= LONE[rs] ? {TAG_W{1'b0}} : port_tag_d[rs];
+      for (rs = 0; rs < NVC; rs = rs + 1) port_level_q[rs] <= port_level_d[rs];
       for (rs = 0; rs < NSRC; rs = rs + 1) begin
-        port_def_q[rs] <= port_next[rs][DEF_W-1:0];
-        port_rpos_q[rs] <= port_next[rs][DEF_W];
-        port_pos_q[rs] <= port_next[rs][DEF_W+1] |
-            (repl_port_d[SRC_VC[3*rs+:3]] & port_next[rs][DEF_W]);
+        port_near_q[rs] <= LONE[rs] | ~|(port_backlog_q & vc_members(
+            SRC_VC[3*rs+:3]
+        )) | near_of(
+            port_charged[rs], port_low_tag[SRC_VC[3*rs+:3]], port_low_inv[SRC_VC[3*rs+:3]]
+        );
+        for (rt = 0; rt < NSRC; rt = rt + 1) begin
+          if (rs == rt || SRC_VC[3*rs+:3] != SRC_VC[3*rt+:3]) port_before_q[NSRC*rs+rt] <= 1'b0;
+          else if (rs < rt) port_before_q[NSRC*rs+rt] <= tag_le(port_tag_d[rs], port_tag_d[rt]);
+          else port_before_q[NSRC*rs+rt] <= ~tag_le(port_tag_d[rt], port_tag_d[rs]);
+        end
       end
     end
   end

@@ -12,7 +12,7 @@ module tb_tx_packer;
   localparam int KEEP_OPEN_MSG = SWITCH_BUILD ? 1 : 0;
   localparam int GRANT_LEAD_ROWS = SWITCH_BUILD ? 6 : 8;
   localparam int NVC = 8;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 600000;
   localparam int DRAIN_CYCLES = 20000;
 
   // Source maps. In the endpoint port p class c is source 4p+c and class c
@@ -287,6 +287,7 @@ module tb_tx_packer;
   // Statistics switch and the slots each source put into its queue
   bit stat_on = 1'b0;
   int stat_src_taken[NSRC];
+  int stat_src_held[NSRC];
 
   // Source drivers. A source marked stop_mid halts after the first row of its
   // next message until the mark is cleared.
@@ -310,6 +311,7 @@ module tb_tx_packer;
     bit taken;
     for (int s = 0; s < NSRC; s++) begin
       taken = src_valid[s] && src_ready[s];
+      if (stat_on && src_valid[s] && !src_ready[s]) stat_src_held[s]++;
       if (taken) begin
         if (src_eom[s]) begin
           if (stat_on) stat_src_taken[s] += drv_msg[s].total;
@@ -616,6 +618,7 @@ module tb_tx_packer;
       stat_src_slots[s] = 0;
       stat_src_msgs[s]  = 0;
       stat_src_taken[s] = 0;
+      stat_src_held[s]  = 0;
     end
     stat_lat_min = 1 << 30;
     peak_sh = 0;
@@ -1013,8 +1016,9 @@ module tb_tx_packer;
   endtask
 
   // Eight VCs of 10-slot messages at 255 and 3s, then at 1, 1, 1, 1 and 128, 128,
-  // 128, 128 under the same traffic. The new weights must hold from the change
-  // on, the first window only sets the counters up.
+  // 128, 128 under the same traffic. The first window only sets the counters up.
+  // The second starts 100 cycles after the change, once the messages granted at
+  // the old weights have left the aligner and the open flit.
   task automatic run_weight_change();
     bit [NSRC-1:0] on;
     set_saturated();
@@ -1028,7 +1032,7 @@ module tb_tx_packer;
       $display(
           "tb_tx_packer: %s: VC %0d got %0d slots", case_name, v, stat_src_slots[case_srcs[v]]
       );
-    set_case_vcs("weights changed to 1s and 128s", 9, {{4{8'd128}}, {4{8'd1}}}, 0, 60000);
+    set_case_vcs("weights changed to 1s and 128s", 9, {{4{8'd128}}, {4{8'd1}}}, 100, 60000);
     void'(apply_case_weights());
     $display("tb_tx_packer: VC weights changed to %h at cycle %0d", vc_weight, cycle);
     measure_window(case_name, case_warm, case_window);
@@ -1063,6 +1067,9 @@ module tb_tx_packer;
     $display(
         "tb_tx_packer: read request charge: VC 4 has %0.2f%% of the charge and %0.3f messages a cycle",
         rsp_share, rsp_rate);
+    $display(
+        "tb_tx_packer: read request charge: sources held with a row waiting in %0d (VC 0) and %0d (VC 4) cycles",
+        stat_src_held[req_src], stat_src_held[rsp_src]);
     check(rsp_share >= 0.97 * 50.0 || rsp_rate >= 0.97, $sformatf(
           "read request charge: VC 4 gets %0.2f%% of the charge and %0.3f messages a cycle, under half and under its stream",
           rsp_share,
