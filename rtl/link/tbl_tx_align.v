@@ -329,8 +329,8 @@ module tbl_tx_align #(
     else pend_rows_q <= pend_rows_d;
   end
 
-  // Call the lead short at one granted row or less, when the arbiter may fill
-  // the flit from a later tier
+  // Call the lead short at one granted row or less, when the arbiter may take
+  // its second grant from any source
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lead_short <= 1'b1;
     else if (flush) lead_short <= 1'b1;
