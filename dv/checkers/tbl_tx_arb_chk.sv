@@ -108,8 +108,15 @@ module tbl_tx_arb_chk #(
 
   // The order registered in one cycle is that of the counters then, so the
   // picks are checked against the counters directly
+  // Leave two cycles after a reset or flush unchecked. A simulator that takes
+  // the disable condition at its present value drops the first flag in the
+  // cycle it guards, so a second one covers that cycle.
   logic first_cycle_q = 1'b1;
-  always @(posedge clk) first_cycle_q <= !rst_n || lc_flush;
+  logic settle_q = 1'b1;
+  always @(posedge clk) begin
+    first_cycle_q <= !rst_n || lc_flush;
+    settle_q <= first_cycle_q;
+  end
 
   int want1, want2;
   logic [NSRC-1:0] cand2;
@@ -125,12 +132,12 @@ module tbl_tx_arb_chk #(
   else $error("no first pick while a source can take a grant");
 
   a_pick1_first :
-  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q || settle_q)
       ok1 != '0 |-> pick1 == (NSRC'(1) << want1))
   else $error("first pick is not the first source of ok1 in the counter order");
 
   a_pick2_first :
-  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+  assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q || settle_q)
       pick2 == ((want2 >= 0) ? (NSRC'(1) << want2) : '0))
   else $error("second pick is not the first near or short-lead source of ok2 after the first pick");
 
@@ -203,14 +210,14 @@ module tbl_tx_arb_chk #(
     assign rel_low = charged_q - low_tag_q;
 
     a_tag_step :
-    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q)
+    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q || settle_q)
         vc_tag_q[v] == charged_q || (may_floor_q && vc_tag_q[v] == floored_q) ||
         (may_cap_q && vc_tag_q[v] == capped_q) || (may_lift_q && vc_tag_q[v] == lifted_q))
     else $error("VC %0d counter moved other than by its charge, a bound or a lift", v);
 
     // A backlogged VC is only held at a bound, never lifted to the level
     a_pull_idle :
-    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q)
+    assert property (@(posedge clk) disable iff (!rst_n || lc_flush || first_cycle_q || settle_q)
         kept_q && vc_tag_q[v] != charged_q |->
         (may_floor_q && vc_tag_q[v] == floored_q) || (may_cap_q && vc_tag_q[v] == capped_q))
     else $error("backlogged VC %0d lifted to the level", v);
@@ -227,7 +234,7 @@ module tbl_tx_arb_chk #(
       );
 
     a_near :
-    assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q)
+    assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q || settle_q)
         vc_near_q[v] == (!any_backlog_q || rel_low[TAG_W-1] || rel_low < (TAG_W'(low_inv_q) << 4)))
     else $error("VC %0d near bit does not match its counter", v);
   end
