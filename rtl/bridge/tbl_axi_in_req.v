@@ -439,6 +439,14 @@ module tbl_axi_in_req #(
   wire [9:0] st_ln_base;
   wire [9:0] st_ln_limit;
 
+  // Add each slot's strobe limit ahead of the header selects. The sum then runs beside the
+  // takes rather than after them, on the path from hd_row to pa_ln_limit.
+  reg [4:0] hd_limit[0:7];
+  integer l;
+  always @* begin
+    for (l = 0; l < 8; l = l + 1) hd_limit[l] = {1'b0, hd_spos[l]} + hd_len[l];
+  end
+
   tbl_axi_in_steer u_steer (
       .pr_run     (pr_run),
       .pr_fst     (pr_fst),
@@ -458,7 +466,7 @@ module tbl_axi_in_req #(
       .pa_s1      (pa_s1),
       .pa_nstrb1  (hd_nstrb[pa_i1]),
       .pa_spos1   (hd_spos[pa_i1]),
-      .pa_len1    (hd_len[pa_i1]),
+      .pa_limit1  (hd_limit[pa_i1]),
       .pa_write1  (hd_write[pa_i1]),
       .pa_partial1(hd_partial[pa_i1]),
       .pa_h2      (pa_h2),
@@ -468,7 +476,7 @@ module tbl_axi_in_req #(
       .pa_s2      (pa_s2),
       .pa_nstrb2  (hd_nstrb[pa_i2]),
       .pa_spos2   (hd_spos[pa_i2]),
-      .pa_len2    (hd_len[pa_i2]),
+      .pa_limit2  (hd_limit[pa_i2]),
       .pa_write2  (hd_write[pa_i2]),
       .pa_partial2(hd_partial[pa_i2]),
       .st_data_old(st_data_old),

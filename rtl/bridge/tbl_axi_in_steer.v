@@ -19,7 +19,7 @@ module tbl_axi_in_steer (
     input wire [1:0] pa_s1,
     input wire [1:0] pa_nstrb1,
     input wire [3:0] pa_spos1,
-    input wire [4:0] pa_len1,
+    input wire [4:0] pa_limit1,
     input wire pa_write1,
     input wire pa_partial1,
     input wire pa_h2,
@@ -29,7 +29,7 @@ module tbl_axi_in_steer (
     input wire [1:0] pa_s2,
     input wire [1:0] pa_nstrb2,
     input wire [3:0] pa_spos2,
-    input wire [4:0] pa_len2,
+    input wire [4:0] pa_limit2,
     input wire pa_write2,
     input wire pa_partial2,
     output reg [7:0] st_data_old,
@@ -104,7 +104,8 @@ module tbl_axi_in_steer (
   reg [1:0] ln_n;
   reg [1:0] ln_first;
   reg [3:0] ln_spos;
-  reg [4:0] ln_len;
+  reg [4:0] ln_limit;
+  wire [4:0] pr_limit = {1'b0, pr_spos} + pr_len;
   always @* begin
     st_ln_new = 1'b0;
     st_ln_slot = pr_slot;
@@ -112,7 +113,7 @@ module tbl_axi_in_steer (
     ln_n = 2'd0;
     ln_first = 2'd0;
     ln_spos = pr_spos;
-    ln_len = pr_len;
+    ln_limit = pr_limit;
     if (pa_cs_any && pr_wr) begin
       ls = {3'd0, pr_fst};
       ln_n = pa_cs;
@@ -123,14 +124,14 @@ module tbl_axi_in_steer (
       st_ln_new = 1'b1;
       st_ln_slot = pa_s1;
       ln_spos = pa_spos1;
-      ln_len = pa_len1;
+      ln_limit = pa_limit1;
     end else if (pa_take2 && pa_partial2) begin
       ls = pa_p2 + 6'd1;
       ln_n = pa_nstrb2;
       st_ln_new = 1'b1;
       st_ln_slot = pa_s2;
       ln_spos = pa_spos2;
-      ln_len = pa_len2;
+      ln_limit = pa_limit2;
     end
   end
 
@@ -142,7 +143,7 @@ module tbl_axi_in_steer (
   assign st_ln_idx = {ln_idx1[2:0], ln_idx0[2:0]};
   assign st_ln_base[4:0] = {1'b0, ln_spos} + ((ln_first != 2'd0) ? 5'd8 : 5'd0);
   assign st_ln_base[9:5] = {1'b0, ln_spos} + (((ln_first + 2'd1) != 2'd0) ? 5'd8 : 5'd0);
-  assign st_ln_limit[4:0] = {1'b0, ln_spos} + ln_len;
-  assign st_ln_limit[9:5] = {1'b0, ln_spos} + ln_len;
+  assign st_ln_limit[4:0] = ln_limit;
+  assign st_ln_limit[9:5] = ln_limit;
 
 endmodule
