@@ -151,7 +151,7 @@ link.
 | setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +31 ps, 0 ps |
 | registers, macros, area with macros, endpoint (`make synth`) | | 347,560, 232, 617,261 um2 |
 | the same, switch port (`make synth`) | | 153,897, 64, 273,783 um2 |
-| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 19 of the 20 units laid out on the current RTL (38 listed); 5 more layouts are of RTL changed since |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 19 of the 20 units laid out on the current RTL (38 listed), and the outbound write tracker does not finish routing; 5 more layouts are of RTL changed since |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -252,14 +252,16 @@ them without failing.
   corner, and the routed netlist proved equal to its RTL). The inbound
   response unit misses setup at the slow corner by 363.9 ps, on paths from
   its current response's offset to its row outputs that also carry the
-  587 ps of its clock tree. The inbound request parser meets setup with
+  587 ps of its clock tree. The outbound write tracker does not finish
+  routing, with spacing violations on M4, many of them against the power
+  nets, at 50%, 35% and 25% utilization. The inbound request parser meets setup with
   2.9 ps to spare, on a path that runs from an input of the unit to an
   output and so has only 40% of the period under the port budgets. The
   credit return passes in both builds, laid out inside a top that ties its
   drop ports' VC and pool as the link does, and the replay buffer passes
   hold with a second hold repair after the clock tree. The receive buffer's
   units in either build, the endpoint's aligner and row store, the switch
-  port's row store and the outbound tracker units have not been laid out
+  port's row store and the outbound read tracker have not been laid out
   (`syn/README.rst`). The receive buffer's own logic between its
   units has no module of its own, so `make pnr` does not lay it out. The
   arbiter, source queue and switch port's aligner changed with the arbiter's
