@@ -251,10 +251,10 @@ them without failing.
   19 pass (every net routed, no DRC violation, no negative slack at either
   corner, and the routed netlist proved equal to its RTL). The inbound
   response unit misses setup at the slow corner by 363.9 ps, on paths from
-  its current response's offset to its row outputs that also carry the
-  587 ps of its clock tree. The outbound write tracker does not finish
-  routing, with spacing violations on M4, many of them against the power
-  nets, at 50%, 35% and 25% utilization. The inbound request parser meets setup with
+  its current response's offset to its row outputs that also carry the 587
+  ps of its clock tree. The outbound write tracker does not finish routing,
+  with spacing violations on M4, many of them against the power nets, at
+  50%, 35% and 25% utilization. The inbound request parser meets setup with
   2.9 ps to spare, on a path that runs from an input of the unit to an
   output and so has only 40% of the period under the port budgets. The
   credit return passes in both builds, laid out inside a top that ties its
@@ -262,11 +262,11 @@ them without failing.
   hold with a second hold repair after the clock tree. The receive buffer's
   units in either build, the endpoint's aligner and row store, the switch
   port's row store and the outbound read tracker have not been laid out
-  (`syn/README.rst`). The receive buffer's own logic between its
-  units has no module of its own, so `make pnr` does not lay it out. The
-  arbiter, source queue and switch port's aligner changed with the arbiter's
-  refill rule and were synthesized with their builds (`make synth`) but not
-  laid out again, so their earlier layouts no longer stand for what ships.
+  (`syn/README.rst`). The receive buffer's own logic between its units has
+  no module of its own, so `make pnr` does not lay it out. The arbiter,
+  source queue and switch port's aligner changed with the arbiter's refill
+  rule and were synthesized with their builds (`make synth`) but not laid
+  out again, so their earlier layouts no longer stand for what ships.
 - Three lossy endpoint tests fail on seed 1 since the arbiter's refill rule
   and the receive path's timing changes moved the flit timing. In
   `lossy_sync_corrupt` no data flit is corrupted and in
