@@ -73,7 +73,7 @@ module tbl_axi_in_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DEPTH = 4;
-  localparam integer DATA_DEPTH = 2;
+  localparam integer DATA_DEPTH = 4;
   localparam [2:0] BEAT_SIZE = 3'd7;
 
   // Count beats of the burst
@@ -98,14 +98,14 @@ module tbl_axi_in_issue (
   // Keep write data in a queue of its own, since reads carry none
   reg [2047:0] dq_data_q[0:DATA_DEPTH-1];
   reg [255:0] dq_strb_q[0:DATA_DEPTH-1];
-  reg dq_rd_q;
-  reg dq_wr_q;
-  reg [1:0] dq_cnt_q;
+  reg [1:0] dq_rd_q;
+  reg [1:0] dq_wr_q;
+  reg [2:0] dq_cnt_q;
 
   // Take writes as they close, and reads from the read queues in other cycles. A read leaves
   // room for the burst closing now and the one the parser may close in this cycle.
   wire iq_wr_push = bq_valid && !bq_read && (iq_cnt_q != DEPTH[2:0]) &&
-      (dq_cnt_q != DATA_DEPTH[1:0]) && !lc_flush;
+      (dq_cnt_q != DATA_DEPTH[2:0]) && !lc_flush;
   wire iq_rd_room = ({1'b0, iq_cnt_q} + {3'd0, bq_valid} + 4'd2) <= DEPTH[3:0];
   assign is_take = is_want && is_ok && iq_rd_room && !(bq_valid && !bq_read) && !lc_flush;
   wire iq_push = iq_wr_push || is_take;
@@ -138,7 +138,8 @@ module tbl_axi_in_issue (
   wire iq_pop = iq_pop_write || iq_pop_read || iq_pop_drop;
 
   assign bq_free = DEPTH[2:0] - iq_cnt_q;
-  assign bq_free_data = DATA_DEPTH[1:0] - dq_cnt_q;
+  // Give the data room up to 3, since the parser only compares it with 0 and 1
+  assign bq_free_data = (dq_cnt_q[2:1] == 2'd0) ? 2'd3 : DATA_DEPTH[1:0] - dq_cnt_q[1:0];
 
   // Pop write data with its entry, also when the entry is dropped
   wire dq_push = iq_wr_push;
@@ -146,13 +147,13 @@ module tbl_axi_in_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_rd_q  <= 1'b0;
-      dq_wr_q  <= 1'b0;
-      dq_cnt_q <= 2'd0;
+      dq_rd_q  <= 2'd0;
+      dq_wr_q  <= 2'd0;
+      dq_cnt_q <= 3'd0;
     end else begin
-      if (dq_push) dq_wr_q <= !dq_wr_q;
-      if (dq_pop) dq_rd_q <= !dq_rd_q;
-      dq_cnt_q <= dq_cnt_q + {1'b0, dq_push} - {1'b0, dq_pop};
+      if (dq_push) dq_wr_q <= dq_wr_q + 2'd1;
+      if (dq_pop) dq_rd_q <= dq_rd_q + 2'd1;
+      dq_cnt_q <= dq_cnt_q + {2'd0, dq_push} - {2'd0, dq_pop};
     end
   end
 

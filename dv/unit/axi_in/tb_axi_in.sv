@@ -911,18 +911,10 @@ module tb_axi_in;
       $display("tb_axi_in:   %0.2f writes per HBM burst, %0.3f W beats per cycle",
                real'(count) / real'(meas_bursts > 0 ? meas_bursts : 1), per_cycle(
                meas_w_beats, meas_first_w, meas_last_w));
-      // Sources that alternate message by message fill their blocks together, and the bridge
-      // closes and opens one burst per cycle
-      if (run == 1 && (slot_rate < RATE_MIN * LINE_SLOTS || write_rate < RATE_MIN * LINE_MSGS))
-      begin
-        known_issues++;
-        $display("tb_axi_in:   KNOWN ISSUE: %s below 90%% of line rate", what);
-      end else begin
-        check(slot_rate >= RATE_MIN * LINE_SLOTS, $sformatf(
-              "%s: %0.2f slots per cycle taken, below 90%% of line rate", what, slot_rate));
-        check(write_rate >= RATE_MIN * LINE_MSGS, $sformatf(
-              "%s: %0.3f writes per cycle issued, below 90%% of line rate", what, write_rate));
-      end
+      check(slot_rate >= RATE_MIN * LINE_SLOTS, $sformatf(
+            "%s: %0.2f slots per cycle taken, below 90%% of line rate", what, slot_rate));
+      check(write_rate >= RATE_MIN * LINE_MSGS, $sformatf(
+            "%s: %0.3f writes per cycle issued, below 90%% of line rate", what, write_rate));
       // Each source's run of four 64 B writes fills one block, so it is one HBM burst
       check(real'(count) / real'(meas_bursts > 0 ? meas_bursts : 1) >= 3.5, $sformatf(
             "%s: %0d HBM bursts for %0d writes", what, meas_bursts, count));
@@ -942,16 +934,9 @@ module tb_axi_in;
           LINE_MSGS
       );
 
-    // Interleaved ports close and open a burst for every message, which the merge stage
-    // cannot keep up with
     rsp_ceiling = LINE_MSGS;
-    if (run == 1 && rsp_rate < RATE_MIN * rsp_ceiling) begin
-      known_issues++;
-      $display("tb_axi_in:   KNOWN ISSUE: %s answered below 90%% of line rate", what);
-    end else begin
-      check(rsp_rate >= RATE_MIN * rsp_ceiling, $sformatf(
-            "%s: %0.3f responses per cycle, below 90%% of %0.1f", what, rsp_rate, rsp_ceiling));
-    end
+    check(rsp_rate >= RATE_MIN * rsp_ceiling, $sformatf(
+          "%s: %0.3f responses per cycle, below 90%% of %0.1f", what, rsp_rate, rsp_ceiling));
   endtask
 
   // Send the next 256 B read of a closed-loop reader
@@ -1197,10 +1182,10 @@ module tb_axi_in;
              100.0 * write_rate / LINE_MSGS, meas_bursts);
     check(real'(count) / real'(meas_bursts > 0 ? meas_bursts : 1) >= 3.5, $sformatf(
           "four ports alternating: %0d HBM bursts for %0d writes", meas_bursts, count));
-    if (write_rate < RATE_MIN * LINE_MSGS) begin
-      known_issues++;
-      $display("tb_axi_in:   KNOWN ISSUE: four ports alternating issue below 90%% of line rate");
-    end
+    check(
+        write_rate >= RATE_MIN * LINE_MSGS, $sformatf(
+        "four ports alternating: %0.3f writes per cycle issued, below 90%% of line rate", write_rate
+        ));
   endtask
 
   // Stream 128 and 256 B reads of one class and port, and compare the response slots
@@ -1238,6 +1223,145 @@ module tb_axi_in;
       end
     end
     check(n_group_rd > 0, "no read responses shared a message group");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Four classes of 256 B writes at line rate
+  // ---------------------------------------------------------------------------
+
+  // Write data of 256 B messages at line rate, one header and 16 data slots each
+  localparam real WIDE_DATA_RATE = LINE_SLOTS * 16.0 * 16.0 / 17.0;
+  // Reserved slots of the four request VCs
+  localparam int RB_RESERVED = 4 * 64;
+  // Shared pool and reserved slots of the four request VCs
+  localparam int RB_CAPACITY = 7552 + RB_RESERVED;
+  localparam int FOUR_CLASS_WARMUP = 3000;
+  localparam int FOUR_CLASS_WINDOW = 20000;
+
+  bit four_class_on = 1'b0;
+  longint four_class_bytes = 0;
+  longint class_bytes[4] = '{0, 0, 0, 0};
+  always @(posedge clk) begin
+    if (four_class_on && m_axi_wvalid && m_axi_wready) begin
+      four_class_bytes += $countones(m_axi_wstrb);
+    end
+    if (four_class_on && m_axi_awvalid && m_axi_awready) begin
+      class_bytes[m_axi_awid[1:0]] += 128 * (longint'(m_axi_awlen) + 1);
+    end
+  end
+
+  // Slots in the receive buffer not yet taken by the bridge
+  function automatic int rb_waiting();
+    int n;
+    n = 0;
+    for (int v = 0; v < NVC; v++) n += rb_total[v] - rb_head[v];
+    return n;
+  endfunction
+
+  // Saturate the link with aligned 256 B full writes, port p on class p, in the order that
+  // deficit round robin over VC weights 4:8:16:32 sends them, with HBM always ready. The
+  // bridge must take them at the rate the link brings them, so the slots waiting in the
+  // receive buffer may not grow beyond the reserved slots of the request VCs.
+  task automatic four_class_writes();
+    int weight[4];
+    int deficit[4];
+    int next_blk[4];
+    int ptr;
+    int start_waiting;
+    int end_waiting;
+    int peak_waiting;
+    bit starved;
+    real rate;
+    longint total;
+    $display("tb_axi_in: four classes of 256 B writes at line rate");
+    req_ready_pct = 100;
+    hbm_ready_pct = 100;
+    src_ready_pct = '{100, 100, 100, 100};
+    hbm_lat_min = 1;
+    hbm_lat_max = 20;
+    link_half_slots = 15;
+    weight = '{4, 8, 16, 32};
+    deficit = '{0, 0, 0, 0};
+    next_blk = '{0, 0, 0, 0};
+    ptr = 0;
+    starved = 1'b0;
+    peak_waiting = 0;
+    start_waiting = 0;
+
+    for (int t = 0; t < FOUR_CLASS_WARMUP + FOUR_CLASS_WINDOW; t++) begin
+      // Keep the link busy, one message at a time in arbiter order
+      while (link_q.size() < 64) begin
+        int vc;
+        bit [47:0] a;
+        // Refill every VC once none has a positive deficit, and pick in turn
+        if (deficit[0] <= 0 && deficit[1] <= 0 && deficit[2] <= 0 && deficit[3] <= 0) begin
+          for (int v = 0; v < 4; v++) deficit[v] += 16 * weight[v];
+        end
+        vc = -1;
+        for (int k = 0; k < 4 && vc < 0; k++) begin
+          if (deficit[(ptr+k)%4] > 0) vc = (ptr + k) % 4;
+        end
+        ptr = (vc + 1) % 4;
+        deficit[vc] -= 17;
+        a = region(1'b0, 2'(vc), 2'(vc));
+        // Reuse the 4,096 blocks of each region in turn
+        a[19:8] = 12'(next_blk[vc]);
+        next_blk[vc]++;
+        send_msg(1'b0, 2'(vc), 2'(vc), a, 16, 1'b0, 1'b0);
+      end
+
+      @(posedge clk);
+      if (t == FOUR_CLASS_WARMUP) begin
+        start_waiting = rb_waiting();
+        four_class_bytes = 0;
+        class_bytes = '{0, 0, 0, 0};
+        four_class_on = 1'b1;
+      end
+      if (t >= FOUR_CLASS_WARMUP) begin
+        if (rb_waiting() > peak_waiting) peak_waiting = rb_waiting();
+        if (link_q.size() == 0) starved = 1'b1;
+      end
+      if (t > 0 && t % 5000 == 0) begin
+        $display("tb_axi_in:   cycle %0d of the stream, %0d slots waiting in the receive buffer",
+                 t, rb_waiting());
+      end
+    end
+    four_class_on = 1'b0;
+    end_waiting = rb_waiting();
+
+    // Report the write data and the growth of the waiting slots
+    rate = real'(four_class_bytes) / real'(FOUR_CLASS_WINDOW);
+    total = 0;
+    for (int c = 0; c < 4; c++) total += class_bytes[c];
+    $display("tb_axi_in:   %0.1f B of write data per cycle at HBM, %0.2f%% of the link's %0.1f",
+             rate, 100.0 * rate / WIDE_DATA_RATE, WIDE_DATA_RATE);
+    for (int c = 0; c < 4; c++) begin
+      $display("tb_axi_in:   class %0d: %0.2f%% of the write data", c,
+               (total > 0) ? 100.0 * real'(class_bytes[c]) / real'(total) : 0.0);
+    end
+    $display(
+        "tb_axi_in:   slots waiting in the receive buffer: %0d at the start of %0d cycles, %0d at the end, %0d at most",
+        start_waiting, FOUR_CLASS_WINDOW, end_waiting, peak_waiting);
+    check(!starved, "four class writes: the link ran out of messages");
+    check(end_waiting - start_waiting <= RB_RESERVED, $sformatf(
+          "four class writes: %0d more slots wait in the receive buffer after %0d cycles",
+          end_waiting - start_waiting,
+          FOUR_CLASS_WINDOW
+          ));
+    check(peak_waiting <= RB_CAPACITY, $sformatf(
+          "four class writes: %0d slots waited, over the %0d the request VCs can hold",
+          peak_waiting,
+          RB_CAPACITY
+          ));
+
+    drain("four class writes", 200000);
+    check_memory("four class writes");
+    hbm_lat_min = 4;
+    hbm_lat_max = 40;
+    link_half_slots = 16;
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{90, 90, 90, 90};
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1700,6 +1824,7 @@ module tb_axi_in;
     if ($value$plusargs("test=%s", test_name)) begin
       if (test_name == "merged_status") merged_status();
       else if (test_name == "limit_held") limit_held();
+      else if (test_name == "four_class_writes") four_class_writes();
       else check(1'b0, $sformatf("unknown test %s", test_name));
       $display("tb_axi_in: %0d checks, %0d errors", checks, errors);
       if (errors > 0) $fatal(1);
@@ -1721,6 +1846,15 @@ module tb_axi_in;
     drain("full block", 2000);
     check(aw_log.size() == 1 && awlen_log[0] == 8'd1, $sformatf(
           "four 64 B writes in a block issued as %0d bursts", aw_log.size()));
+    aw_log.delete();
+    awlen_log.delete();
+    // Sixteen 16 B writes fill the message list and the block together: one burst
+    for (int i = 0; i < 16; i++) begin
+      send_msg(1'b0, 2'd1, 2'd3, region(0, 1, 3) | 48'h2100 + 48'(16 * i), 1, 1'b0, 1'b0);
+    end
+    drain("sixteen messages", 2000);
+    check(aw_log.size() == 1 && awlen_log[0] == 8'd1, $sformatf(
+          "sixteen 16 B writes in a block issued as %0d bursts", aw_log.size()));
     aw_log.delete();
     awlen_log.delete();
     // Single-slot writes, several per row, some contiguous and some not
