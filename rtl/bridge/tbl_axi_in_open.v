@@ -114,8 +114,8 @@ module tbl_axi_in_open (
 
   assign bs_victim = vi_slot;
 
-  // Close an idle or full burst from flops alone, ahead of the headers. A header of its slot
-  // may open a new burst in the same cycle, and the message in progress keeps its burst open.
+  // Close an idle burst from flops alone, ahead of the headers. A header of its slot may
+  // open a new burst in the same cycle, and the message in progress keeps its burst open.
   reg tc_any;
   reg [1:0] tc_pick;
   integer t;
@@ -176,15 +176,12 @@ module tbl_axi_in_open (
     end
   end
 
-  // Count idle cycles ahead of the headers. A full burst takes the close count at once, so
-  // that the timer close serves it and its own compare stays off the close path.
+  // Count idle cycles ahead of the headers
   reg [4:0] id_next[0:NSLOT-1];
   integer i;
   always @* begin
     for (i = 0; i < NSLOT; i = i + 1) begin
       if (!bu_open_q[i]) id_next[i] = 5'd0;
-      else if ((bu_end_q[i] == 5'd16) || (bu_nmsg_q[i] == MAX_MSGS[4:0]))
-        id_next[i] = IDLE_CLOSE[4:0];
       else if (bu_idle_q[i] != IDLE_CLOSE[4:0]) id_next[i] = bu_idle_q[i] + 5'd1;
       else id_next[i] = bu_idle_q[i];
     end
