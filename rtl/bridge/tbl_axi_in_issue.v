@@ -95,8 +95,9 @@ module tbl_axi_in_issue (
   reg iq_beat_q;
   reg iq_wdone_q;
 
-  // Keep write data in a queue of its own, since reads carry none
-  reg [2047:0] dq_data_q[0:DATA_DEPTH-1];
+  // Keep write data in a queue of its own, since reads carry none. The data is one vector,
+  // because synthesis refuses a memory of more than 4,096 bits.
+  reg [DATA_DEPTH*2048-1:0] dq_data_q;
   reg [255:0] dq_strb_q[0:DATA_DEPTH-1];
   reg [1:0] dq_rd_q;
   reg [1:0] dq_wr_q;
@@ -159,7 +160,7 @@ module tbl_axi_in_issue (
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_data_q[dq_wr_q] <= iq_wr_two ? bq_data :
+      dq_data_q[2048*dq_wr_q+:2048] <= iq_wr_two ? bq_data :
           {bq_data[2047:1024], iq_first_beat ? bq_data[2047:1024] : bq_data[1023:0]};
       dq_strb_q[dq_wr_q] <= iq_wr_two ? bq_strb :
           {bq_strb[255:128], iq_first_beat ? bq_strb[255:128] : bq_strb[127:0]};
@@ -245,7 +246,7 @@ module tbl_axi_in_issue (
   assign m_axi_awburst = TBL_BURST_INCR;
 
   assign m_axi_wvalid = iq_live && !iq_hd_read && !iq_wdone_q;
-  assign m_axi_wdata = dq_data_q[dq_rd_q][1024*iq_beat_q+:1024];
+  assign m_axi_wdata = dq_data_q[2048*dq_rd_q+1024*iq_beat_q+:1024];
   assign m_axi_wstrb = dq_strb_q[dq_rd_q][128*iq_beat_q+:128];
   assign m_axi_wlast = (iq_beat_q == iq_hd_two);
 
