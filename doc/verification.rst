@@ -301,7 +301,11 @@ Test                  What it checks
                       responses and the header mark of every response slot, flush,
                       the write rate of four ports of one class that alternate, a
                       full read list of a class stalled at HBM, and the read queue
-                      cases Q1, Q3 and Q5 of the design review
+                      cases Q1, Q3 and Q5 of the design review. Its
+                      ``four_class_writes`` case saturates the link with 256-byte
+                      writes of four classes, and the request slots waiting in
+                      the receive buffer may grow by at most the 256 reserved
+                      slots of the request VCs over 20,000 cycles
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================
