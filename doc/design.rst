@@ -617,7 +617,7 @@ Closed write bursts enter the issue queue of ``tbl_axi_in_issue`` as they
 close. Closed read bursts wait in the read queues of ``tbl_axi_in_rdq`` (see
 below), and ``tbl_axi_in_rdarb`` picks one of them per cycle by port weight.
 The issue queue holds up to four bursts and drives the AW, W and AR channels
-from its head entry. Write data is queued apart, four bursts deep, because reads
+from its head entry. Write data is queued apart, two bursts deep, because reads
 carry none. ``tbl_axi_in_txn`` gives each burst one
 transaction index (two for a two-beat read), keeps per-class counts against
 ``CLASS_LIMIT``, and links the transactions of each HBM ID and direction into
@@ -661,14 +661,6 @@ header of that source may open its next burst in the same cycle. A full burst
 stays open until its source's next header or the timer closes it. At most one
 burst is closed and one opened per cycle, and a header that needs a second one
 waits for the next cycle.
-
-The write data queue holds four bursts, so that closes keep going while the W
-channel drains the bursts ahead of them. A header that waits for queue room at
-a message boundary makes the parser leave its VC, which costs a cycle and
-leaves that VC's last burst open until its idle timer. With two bursts of write
-data, such waits held four classes of 256-byte writes at 85% of the link's
-write data and four ports of one class that alternate message by message at
-76% of the write rate (``axi_in``).
 
 Each write burst reserves its transaction index at its opening, and the
 reservation counts against its class at once. A read burst reserves nothing
@@ -864,27 +856,24 @@ response sources always ready. Line rate is 1.5 requests per cycle.
 =====================================================  ============  =============
 Stream                                                 Issued        Answered
 =====================================================  ============  =============
-writes, one port and class                             1.49 / cycle  1.47 / cycle
-writes, four classes in runs of three                  1.46 / cycle  1.43 / cycle
-writes, four ports of one class in runs of three       1.49 / cycle  1.47 / cycle
-writes, four ports of one class alternating            1.44 / cycle  1.42 / cycle
-reads, one port and class                                            1.49 / cycle
-reads, four classes                                                  1.90 / cycle
-reads, four ports of one class alternating                           1.48 / cycle
-128-byte reads, one port and class                                   0.51 / cycle
-256-byte reads, one port and class                                   0.29 / cycle
+writes, one port and class                             1.49 / cycle  1.50 / cycle
+writes, four classes in runs of three                  1.45 / cycle  1.44 / cycle
+writes, four ports of one class in runs of three       1.49 / cycle  1.49 / cycle
+writes, four ports of one class alternating            1.14 / cycle  1.13 / cycle
+reads, one port and class                                            1.50 / cycle
+reads, four classes                                                  1.87 / cycle
+reads, four ports of one class alternating                           1.49 / cycle
+128-byte reads, one port and class                                   0.65 / cycle
+256-byte reads, one port and class                                   0.33 / cycle
 =====================================================  ============  =============
-
-The ``axi_in_four_class_writes`` case of the same test saturates the link with
-256-byte full writes, port p on class p, in the order that deficit round robin
-over VC weights 4:8:16:32 sends them, with HBM answering within 1 to 20
-cycles. HBM is written at 112.9 B per cycle, the link's rate, and at most 666
-request slots wait in the receive buffer.
 
 Grouped 64-byte read responses reach line rate in one class. Larger reads are
 held to one row per cycle and to the 19 slots of a group. Two 128-byte
 responses fill three rows (5.9 slots per cycle, 78% of the link), and a
 256-byte response takes three rows of its own (5.6 slots per cycle, 75%).
+When four ports of one class alternate message by message, their write blocks
+fill together and each needs a close and an open within a few cycles, which
+the one close and one open per cycle cannot keep up with.
 
 In the same test, four ports that keep 256 reads of 256 bytes outstanding in
 one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.01 and
@@ -895,29 +884,35 @@ about 900 reads queued.
 Proposed change
 ~~~~~~~~~~~~~~~
 
-The change below has been reviewed but is not built, so the rest of this
-chapter still describes the design as built.
+The change below has been reviewed but is not built yet, so the rest of this
+chapter still describes the design as built. The ``axi_in`` unit test reaches
+the case and lists it as a known issue until the change is built.
 
-**Close of full bursts.** A burst whose block is full (end slot 16) or that
-holds 16 messages would be closed from flops in the next cycle in which the
+**Close and open rate.** When four ports of one class alternate message by
+message, their 256-byte blocks fill together, so four bursts close within
+about three cycles. Each close waits for room in the write data queue, which
+holds two bursts, and the header behind it waits with it. The bridge then
+reaches about 76% of the write rate (``axi_in``, four ports of one class
+alternating). In the proposed design a burst whose block is full (end slot 16)
+or that holds 16 messages is closed from flops in the next cycle in which the
 issue queue has room, ahead of the idle timer, like a timer close. The header
-of the source's next block then only opens a burst. The reviewed change also
-deepened the write data queue to four bursts, and that part is built. The full
-close was built through the idle count, which took the close value in the
-cycle after the burst filled, and taken out again. A timer close takes the
-cycle's one close ahead of the headers, so a header of another source that must
-close its own burst waits more often. Random 64 to 256-byte traffic at L = 200
-then used 90.77% of the flit capacity from instance 0 (``uc1_random_l200``,
-94.59% without it) and 89.49% on seed 2 (``uc1_random_l200_s2``), against the
-90% required. A full close that gives way to a header's close would avoid
-this, but the header's need is known only late in the cycle. The four-burst
-queue alone keeps up with four classes of 256-byte writes in the ``axi_in``
-unit test but not at the endpoint, where with VC weights 4:8:16:32 and HBM
-always ready 0.27% of the payload slots from instance 0 wait for credit and VC
-3 holds up to 7,225 slots of instance 1's buffer (``weight_ratio_vcs``), and
-HBM 1 writes 108.9 B per cycle at L = 100 (``weight_vcs_at_peer_l100``). With
-the full close built, the same tests gave 112.7 and 112.6 B per cycle and no
-slot waiting for credit.
+of the source's next block then only opens a burst and never waits for queue
+room. To keep the parser going while full bursts wait for room, the write data
+queue holds four bursts instead of two. The figure to reach is 90% of line rate
+in the same test.
+
+The same waits hold four classes of 256-byte writes at 95.5 B per cycle against
+the link's 112.9 B (``axi_in_four_class_writes``), because the parser leaves
+its VC when a header waits. Built through the idle count (set to the close
+value in the cycle after a burst fills), the change brought them to the link's
+rate at the endpoint (112.7 B per cycle and no slot waiting for credit in
+``weight_ratio_vcs``), but random 64 to 256-byte traffic at L = 200 fell to
+90.77 and 89.49% of the flit capacity (``uc1_random_l200``, ``_s2``), because
+a timer close takes the cycle's one close ahead of the headers. The four-burst
+queue alone met the unit case but left 0.27% of the slots waiting for credit
+in ``weight_ratio_vcs``, and in ``axi_in`` on the house simulator four classes
+in runs of three fell to 3.50 writes per burst against the 3.5 checked. Neither
+form is built.
 
 Storage
 -------
@@ -936,7 +931,7 @@ inbound read queue heads       16 x 2 x 366 bits                      flops
 inbound read queue links       4 ports x 256 x 8 bits                 two-port RAM, flops
 inbound read queue free lists  4 ports x 256 x 8 bits                 flops
 inbound request rows           4 VCs x 4 rows of 1,024 bits           flops
-inbound write data             4 bursts of 2,304 bits                 flops
+inbound write data             2 bursts of 2,304 bits                 flops
 inbound response images        4 classes x 3 images of 2,048 bits     flops
 source queue rows              8 banks of 40 x 1,024 bits             32 macros
 source queue stages            20 x 2 rows of 1,024 bits              flops
@@ -990,7 +985,7 @@ next-row selection in the same cycle, so they stay in flops. The burst images
 are written slot by slot at any position, by up to eight row slots in one
 cycle, and the closing burst is read whole in the same cycle, which the macros
 cannot do without a write mask. The oldest burst of write data drives the W
-channel straight from its flops while the image stage writes another one.
+channel straight from its flops while the image stage writes the other one.
 Every response image is read whole by the row shifter in every cycle and
 written by the staging read, so neither fits a single-port RAM without a
 second copy.

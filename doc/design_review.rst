@@ -511,9 +511,8 @@ Review of the read-list room and the close and open rate
 The reviewed changes are the room check of the read lists per source port
 (case Q2) and the close of full bursts from flops with a deeper write data
 queue, as drafted in the design. The review worked the cases below from the
-documents and showed no fault. The room check is built. Of the close and open
-rate change, the four-burst write data queue is built and the close of full
-bursts is not (see the design), so cases R5 to R7 have no test yet.
+documents and showed no fault. The room check is built. The close and open
+rate change is not built yet, so its cases have no test yet.
 
 .. list-table::
    :header-rows: 1

@@ -73,7 +73,7 @@ module tbl_axi_in_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DEPTH = 4;
-  localparam integer DATA_DEPTH = 4;
+  localparam integer DATA_DEPTH = 2;
   localparam [2:0] BEAT_SIZE = 3'd7;
 
   // Count beats of the burst
@@ -95,18 +95,17 @@ module tbl_axi_in_issue (
   reg iq_beat_q;
   reg iq_wdone_q;
 
-  // Keep write data in a queue of its own, since reads carry none. The data is one vector,
-  // because synthesis refuses a memory of more than 4,096 bits.
-  reg [DATA_DEPTH*2048-1:0] dq_data_q;
+  // Keep write data in a queue of its own, since reads carry none
+  reg [2047:0] dq_data_q[0:DATA_DEPTH-1];
   reg [255:0] dq_strb_q[0:DATA_DEPTH-1];
-  reg [1:0] dq_rd_q;
-  reg [1:0] dq_wr_q;
-  reg [2:0] dq_cnt_q;
+  reg dq_rd_q;
+  reg dq_wr_q;
+  reg [1:0] dq_cnt_q;
 
   // Take writes as they close, and reads from the read queues in other cycles. A read leaves
   // room for the burst closing now and the one the parser may close in this cycle.
   wire iq_wr_push = bq_valid && !bq_read && (iq_cnt_q != DEPTH[2:0]) &&
-      (dq_cnt_q != DATA_DEPTH[2:0]) && !lc_flush;
+      (dq_cnt_q != DATA_DEPTH[1:0]) && !lc_flush;
   wire iq_rd_room = ({1'b0, iq_cnt_q} + {3'd0, bq_valid} + 4'd2) <= DEPTH[3:0];
   assign is_take = is_want && is_ok && iq_rd_room && !(bq_valid && !bq_read) && !lc_flush;
   wire iq_push = iq_wr_push || is_take;
@@ -139,8 +138,7 @@ module tbl_axi_in_issue (
   wire iq_pop = iq_pop_write || iq_pop_read || iq_pop_drop;
 
   assign bq_free = DEPTH[2:0] - iq_cnt_q;
-  // Give the data room up to 3, since the parser only compares it with 0 and 1
-  assign bq_free_data = (dq_cnt_q[2:1] == 2'd0) ? 2'd3 : DATA_DEPTH[1:0] - dq_cnt_q[1:0];
+  assign bq_free_data = DATA_DEPTH[1:0] - dq_cnt_q;
 
   // Pop write data with its entry, also when the entry is dropped
   wire dq_push = iq_wr_push;
@@ -148,19 +146,19 @@ module tbl_axi_in_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_rd_q  <= 2'd0;
-      dq_wr_q  <= 2'd0;
-      dq_cnt_q <= 3'd0;
+      dq_rd_q  <= 1'b0;
+      dq_wr_q  <= 1'b0;
+      dq_cnt_q <= 2'd0;
     end else begin
-      if (dq_push) dq_wr_q <= dq_wr_q + 2'd1;
-      if (dq_pop) dq_rd_q <= dq_rd_q + 2'd1;
-      dq_cnt_q <= dq_cnt_q + {2'd0, dq_push} - {2'd0, dq_pop};
+      if (dq_push) dq_wr_q <= !dq_wr_q;
+      if (dq_pop) dq_rd_q <= !dq_rd_q;
+      dq_cnt_q <= dq_cnt_q + {1'b0, dq_push} - {1'b0, dq_pop};
     end
   end
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_data_q[2048*dq_wr_q+:2048] <= iq_wr_two ? bq_data :
+      dq_data_q[dq_wr_q] <= iq_wr_two ? bq_data :
           {bq_data[2047:1024], iq_first_beat ? bq_data[2047:1024] : bq_data[1023:0]};
       dq_strb_q[dq_wr_q] <= iq_wr_two ? bq_strb :
           {bq_strb[255:128], iq_first_beat ? bq_strb[255:128] : bq_strb[127:0]};
@@ -246,7 +244,7 @@ module tbl_axi_in_issue (
   assign m_axi_awburst = TBL_BURST_INCR;
 
   assign m_axi_wvalid = iq_live && !iq_hd_read && !iq_wdone_q;
-  assign m_axi_wdata = dq_data_q[2048*dq_rd_q+1024*iq_beat_q+:1024];
+  assign m_axi_wdata = dq_data_q[dq_rd_q][1024*iq_beat_q+:1024];
   assign m_axi_wstrb = dq_strb_q[dq_rd_q][128*iq_beat_q+:128];
   assign m_axi_wlast = (iq_beat_q == iq_hd_two);
 

@@ -106,7 +106,7 @@ link.
 
 | Figure | Target | Measured |
 |---|---|---|
-| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 94.52 / 93.92%, 94.27 / 93.55% |
+| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 94.67 / 94.32%, 93.36 / 94.40% |
 | the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 89.20 / 88.81%, 91.08 / 91.32% |
 | the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 86.68 / 88.03%, 87.36 / 86.97% |
 | the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 90.73 / 91.56% (89.76 / 89.71% with fixed classes) |
@@ -116,7 +116,7 @@ link.
 | read responses of streamed 64 B reads, return link capacity (`review_hbm_merge`) | >= 90% | 92.96% |
 | return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 80.01, 75.56% |
 | the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.70, 45.96, 42.11% |
-| link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 99.81% |
+| link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 84.02% |
 | payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 76.74 / 73.43% (go-back-N ceiling 82.64%) |
 | the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 60.96 / 59.89% (ceiling 70.42%) |
 | shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 97.90 to 103.22%, 98.97 to 101.33% |
@@ -145,7 +145,6 @@ link.
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
-| request slots left waiting after 20,000 cycles of saturated 256 B writes of four classes, inbound bridge alone (`axi_in_four_class_writes`) | grow by <= 256 | 150 (112.9 B of write data per cycle) |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.6% of branches, every cover point hit |
 | worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -193.3 ps, -231.4 ps |
@@ -193,9 +192,9 @@ them without failing.
   Every endpoint weight test meets its shares (for example 12.50, 12.50,
   25.00, 50.00% at 1:1:2:4 in `uc4_weights_writes`, and 6.69, 13.36, 26.66,
   53.30% at port weights 4:8:16:32 in `weight_ratio_ports`) except
-  `weight_ratio_vcs` (7.55, 14.70, 29.33, 48.43% against 6.67, 13.33, 26.67,
-  53.33% at VC weights 4:8:16:32, while 0.27% of the slots wait for credit at
-  the far side, see below). Two causes remain
+  `weight_ratio_vcs` (21.96, 27.54, 25.42, 25.08% against 6.67, 13.33, 26.67,
+  53.33% at VC weights 4:8:16:32, while the far side's shared pool runs full
+  and 12.66% of the slots wait for credit; not analysed). Two causes remain
   in the switch build. A stream of 10-slot or 17-slot messages beside other
   busy sources puts only about 0.75 rows a cycle into its source queue,
   because its staged rows wait on row-store banks that the fetch reads, so
@@ -218,14 +217,16 @@ them without failing.
   cannot fill the return link at all: a 512-bit port takes one R beat a cycle
   and holds 256 read tags, so `read_stream_64`, `_128` and `_256` fail by
   design of the test.
-- Four classes of saturated 256 B writes are not taken at the link's rate by
-  the far side. With VC weights 4:8:16:32 it writes 112.4 B of write data a
-  cycle, VC 3 fills instance 1's shared pool and 0.27% of the payload slots
-  wait for credit (`weight_ratio_vcs`), and at L = 100 it writes 108.9 B a
-  cycle (`weight_vcs_at_peer_l100`). The inbound bridge's four-burst write data
-  queue of the reviewed close and open rate change is built. Its close of full
-  bursts from flops met both figures but took `uc1_random_l200_s2` to 89.49%
-  of the flit capacity, so it is not built (`doc/design.rst`).
+- Four ports of one class that alternate message by message reach 84% of the
+  link (`write_four_ports_alternate`) and 76% of the write rate at the inbound
+  bridge alone. The close of full bursts from flops with a deeper write data
+  queue is drafted and reviewed, not built.
+- The inbound bridge alone writes 95.5 B a cycle of four classes of saturated
+  256 B writes against the link's 112.9 B (`axi_in_four_class_writes`), because
+  a header that closes its source's full burst waits for room in the two-burst
+  write data queue and the parser then leaves its VC. This is why
+  `weight_ratio_vcs` and `weight_vcs_at_peer_l100` run the far side's shared
+  pool full. No mend that keeps every other test passing was found yet.
 - Review cases Q1 (one port of unmerged 64 B reads issues at most 0.5 bursts
   per cycle, 0.18 once the reads back up in RAM) and Q3 (a read of a class at
   `CLASS_LIMIT` waits 785 to 2,017 cycles behind writes of its class) are not
