@@ -954,6 +954,19 @@ room. To keep the parser going while full bursts wait for room, the write data
 queue holds four bursts instead of two. The figure to reach is 90% of line rate
 in the same test.
 
+The same waits hold four classes of 256-byte writes at 95.5 B per cycle against
+the link's 112.9 B (``axi_in_four_class_writes``), because the parser leaves
+its VC when a header waits. Built through the idle count (set to the close
+value in the cycle after a burst fills), the change brought them to the link's
+rate at the endpoint (112.7 B per cycle and no slot waiting for credit in
+``weight_ratio_vcs``), but random 64 to 256-byte traffic at L = 200 fell to
+90.77 and 89.49% of the flit capacity (``uc1_random_l200``, ``_s2``), because
+a timer close takes the cycle's one close ahead of the headers. The four-burst
+queue alone met the unit case but left 0.27% of the slots waiting for credit
+in ``weight_ratio_vcs``, and in ``axi_in`` on the house simulator four classes
+in runs of three fell to 3.50 writes per burst against the 3.5 checked. Neither
+form is built.
+
 Storage
 -------
 

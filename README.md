@@ -221,6 +221,12 @@ them without failing.
   link (`write_four_ports_alternate`) and 76% of the write rate at the inbound
   bridge alone. The close of full bursts from flops with a deeper write data
   queue is drafted and reviewed, not built.
+- The inbound bridge alone writes 95.5 B a cycle of four classes of saturated
+  256 B writes against the link's 112.9 B (`axi_in_four_class_writes`), because
+  a header that closes its source's full burst waits for room in the two-burst
+  write data queue and the parser then leaves its VC. This is why
+  `weight_ratio_vcs` and `weight_vcs_at_peer_l100` run the far side's shared
+  pool full. No mend that keeps every other test passing was found yet.
 - Review cases Q1 (one port of unmerged 64 B reads issues at most 0.5 bursts
   per cycle, 0.18 once the reads back up in RAM) and Q3 (a read of a class at
   `CLASS_LIMIT` waits 785 to 2,017 cycles behind writes of its class) are not
