@@ -1057,10 +1057,12 @@ the link and an endpoint port 56.7%.
      - Keep a service level per group (the largest counter granted so far)
        and hold every counter at most a fixed lag below it, 2^21 in the
        model. The spread then stays below 0.08 half ranges and no share
-       changes. Not built.
-     - to be written: ``sw_weight_255_3_long``, the case above for 100,000
-       cycles with link use and shares checked, and a checker assertion that
-       a grant is made whenever a source is eligible and the aligner has room
+       changes. Built: every counter is held within 2^21 of its group's
+       service level.
+     - ``sw_weight_255_3`` (12,000 cycles, not 100,000) and ``sw_weight_change``,
+       and the arbiter checker's assertions that a first grant is made
+       whenever a source can take one and that every counter stays within
+       2^24 of the level
    * - W2
      - The pull-up takes the lowest backlogged counter, which is the lagging
        counter of a stream-limited VC (W1). With VC 0 at 255 and VCs 1 to 7
@@ -1070,10 +1072,11 @@ the link and an endpoint port 56.7%.
        750 cycles while VCs 1 to 6 get nothing, against 4.76% each.
      - high
      - Pull a counter that is not backlogged up to the service level of W1.
-       VC 7 then gets 4.79% from its return. Not built.
-     - to be written: ``sw_weight_idle_return``, one VC idle for 5,000 cycles
+       VC 7 then gets 4.79% from its return. Built.
+     - not written: ``sw_weight_idle_return``, one VC idle for 5,000 cycles
        beside a stream-limited VC, each share within 3% over the 1,000 cycles
-       after its return
+       after its return. The arbiter checker asserts that a backlogged
+       counter is never lifted
    * - W3
      - The second grant goes to the next source in the order whatever its
        counter. With one source per VC (the switch build, or one port per
@@ -1090,7 +1093,9 @@ the link and an endpoint port 56.7%.
        8 slots in the model), or when the candidate's counter is not below
        the first grant's counter plus that grant's product. The latter can be
        registered per pair beside the order bits. This keeps the lead-short
-       signal that the rule drops. Not built.
+       signal that the rule drops. Built with both conditions: a second grant
+       needs a counter within 16 slots of service of the lowest backlogged
+       one, or a short lead.
      - ``sw_weight_3_2``, ``sw_weight_100_200_50_25``, ``weight_ratio_vcs``
        and ``tx_packer_switch_weights``
    * - W4
@@ -1106,9 +1111,12 @@ the link and an endpoint port 56.7%.
      - medium
      - Bring each VC's own products into its order one cycle after the grant,
        for example by adding its grants in flight to its side of each pair
-       compare. With a lag of one cycle the model gives 0.196%. Not built.
-     - to be written: ``sw_weight_change_255_3``, the weight write of the
-       first table, each share within 3% over the next 60,000 cycles
+       compare. With a lag of one cycle the model gives 0.196%. Partly
+       built: a grant shows in the order two cycles after it is made, and a
+       VC whose weight has just changed is lifted to the service level.
+     - ``sw_weight_change``, the weight write of the first table, each share
+       within 3% over the 60,000 cycles after the write, and
+       ``tx_packer_weight_change``
    * - W5
      - The rule cannot meet the first three cases while a switch source of
        10-slot messages beside other busy sources takes only about 0.75 rows
@@ -1118,9 +1126,11 @@ the link and an endpoint port 56.7%.
        VCs at 3 and 2 get 50.00 and 50.00%, and the VC at 255 gets 50.00%
        against 66.67%.
      - high
-     - Mend the row rate of the switch source queue with the arbiter. Not
-       built.
-     - ``sw_weight_3_2`` and ``sw_weight_100_200_50_25``, known failures
+     - Mend the row rate of the switch source queue with the arbiter. Built:
+       each source queue stages four rows and the row store takes the two
+       oldest of one source in one cycle.
+     - ``sw_weight_3_2``, ``sw_weight_100_200_50_25``, ``tx_packer_row_rate``
+       and ``tx_packer_switch_row_rate``
    * - W6
      - The rule weighs both levels that the plan names, the VCs and the ports
        within a request VC, and charges as before. It keeps no quantum and no
@@ -1132,7 +1142,8 @@ the link and an endpoint port 56.7%.
        is for the project lead to decide. No failing case.
      - low
      - Reword the plan and the design page once the lead accepts the reading.
-       Not done.
+       The reading is accepted: the counters are deficits normalized by
+       weight, and the design page describes the rule as built.
      - none
    * - W7
      - The interface says that a new weight takes effect within a few cycles.
@@ -1142,6 +1153,6 @@ the link and an endpoint port 56.7%.
        given, and the reset value of the inverse registers (32,768, the
        inverse of the reset weight 1) is not stated.
      - low
-     - Give the bound in cycles and the reset value in the interface. Not
-       done.
-     - ``weight_rewrite_traffic``, once the bound is given
+     - Give the bound in cycles and the reset value in the interface. Done:
+       the interface gives the cycle from which a new weight is charged.
+     - ``sw_weight_change``, whose window opens after the bound

@@ -636,7 +636,9 @@ Counters are 32 bits and saturate. Any write to a counter clears it, whatever
 its data and strobes, and an event in the same cycle counts as one. An event
 wins over a write-one-to-clear of its interrupt bit in the same cycle. A weight
 of 0 is taken as 1. Weights, caps and limits may be changed while traffic runs and
-take effect within a few cycles. A lowered ``CLASS_LIMIT[c]`` holds back every
+take effect within a few cycles. A new VC or port weight is charged to every
+grant made from the fourth cycle after the APB write's access phase, and a
+grant made before that is charged at the old weight. A lowered ``CLASS_LIMIT[c]`` holds back every
 HBM transaction of class ``c`` that the bridge takes on from the second cycle
 after the write. The transactions of the class that it had already taken on,
 at most eight (four queued for HBM and four open write bursts), are still
