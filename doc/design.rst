@@ -128,27 +128,31 @@ near span             16 slots of service at the weight of the lowest backlogged
                       counter
 weight in force       two cycles after ``cfg_vc_weight`` or ``cfg_port_weight``
                       changes
-order lag             a grant shows in the order two cycles after it is made
+order lag             a grant shows in the order two cycles after it is made, a hold
+                      or lift three cycles after it
 ====================  ==============================================================
 
 The service level of a group (the VCs, or the ports of one VC) is the largest
 counter that has been granted. In each cycle a counter below the level is
-lifted to the level when its source is idle or its weight has just changed,
-so a source that was idle, stalled or served at its old weight does not bank
+lifted to the level when its source is idle or its weight has just changed, so
+a source that was idle, stalled or served at its old weight does not bank
 service. Every other counter is held within the level bound on either side of
 the level, which keeps all counters of a group well within half the counter
 range. A source is backlogged, and is not lifted, while it offers a whole
 message or is writing one. A VC whose stream cannot carry its weight share
-therefore stays below the level while it writes its next message and is
-served as soon as that message is whole, and the others share the rest of
-the link by their weights. At the VC level a whole message that its VC's
-credit has not covered since the last cycle does not count, so a VC stalled by
-its consumer is lifted with the idle ones, unless its own cap still covers it.
-A VC that waits only for the shared pool's total keeps its place. Grants made
-before a new weight is in force are charged at the old weight. Because of the
-order lag, a source that reaches the front may take one more grant than its
-counter allows, which is charged and so evens out. A flush clears every
-counter.
+therefore stays below the level while it writes its next message and is served
+as soon as that message is whole, and the others share the rest of the link by
+their weights. At the VC level a whole message that its VC's credit has not
+covered since the last cycle does not count, so a VC stalled by its consumer is
+lifted with the idle ones, unless its own cap still covers it. A VC that waits
+only for the shared pool's total keeps its place. Grants made before a new
+weight is in force are charged at the old weight. The order and near bits are
+formed from each counter with its grants added but before it is held or lifted,
+which keeps the level compare off their path. The products of charge and
+inverse weight stay in carry-save form up to these compares, so each compare
+takes a single carry chain. Because of the order lag, a source that reaches the
+front may take one more grant than its counter allows, which is charged and so
+evens out. A flush clears every counter.
 
 The aligner fetches up to three granted rows per cycle in grant order, each from
 its own bank. Rows of one source lie in consecutive banks, so only a row of

@@ -3,7 +3,8 @@
 module tbl_tx_arb_chk #(
     parameter int NSRC = 20,
     parameter int SRC_W = 5,
-    parameter logic [NSRC*3-1:0] SRC_VC = '0
+    parameter logic [NSRC*3-1:0] SRC_VC = '0,
+    parameter logic [NSRC*2-1:0] SRC_PORT = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,7 @@ module tbl_tx_arb_chk #(
     input logic [9:0] gnt_charge_q,
     input logic [63:0] cfg_vc_weight,
     input logic [15:0] vc_inv_q[8],
+    input logic [15:0] port_inv_q[4],
     input logic [7:0] vc_backlog_q,
     input logic [7:0] vc_renew_q,
     input logic [7:0] vc_near_q,
@@ -94,10 +96,33 @@ module tbl_tx_arb_chk #(
     return int'(SRC_VC[3*s+:3]);
   endfunction
 
+  // Counters charged with the grants of the cycle, before they are held or
+  // lifted, registered as the order sees them
+  logic [TAG_W-1:0] vc_order_q[8];
+  logic [TAG_W-1:0] port_order_q[NSRC];
+  always @(posedge clk) begin
+    for (int v = 0; v < 8; v++) begin
+      logic [TAG_W-1:0] sum;
+      sum = vc_tag_q[v];
+      for (int g = 0; g < 2; g++)
+      if (gnt_valid_q[g] && int'(gnt_vc_q[3*g+:3]) == v)
+        sum += TAG_W'(gnt_charge_q[5*g+:5]) * TAG_W'(vc_inv_q[v]);
+      vc_order_q[v] <= sum;
+    end
+    for (int s = 0; s < NSRC; s++) begin
+      logic [TAG_W-1:0] sum;
+      sum = port_tag_q[s];
+      for (int g = 0; g < 2; g++)
+      if (gnt_valid_q[g] && int'(gnt_src_q[SRC_W*g+:SRC_W]) == s)
+        sum += TAG_W'(gnt_charge_q[5*g+:5]) * TAG_W'(port_inv_q[int'(SRC_PORT[2*s+:2])]);
+      port_order_q[s] <= sum;
+    end
+  end
+
   function automatic bit src_before(input int a, input int b);
     if (vc_of(a) != vc_of(b))
-      return tag_before(vc_tag_q[vc_of(a)], vc_tag_q[vc_of(b)], vc_of(a) < vc_of(b));
-    return tag_before(port_tag_q[a], port_tag_q[b], a < b);
+      return tag_before(vc_order_q[vc_of(a)], vc_order_q[vc_of(b)], vc_of(a) < vc_of(b));
+    return tag_before(port_order_q[a], port_order_q[b], a < b);
   endfunction
 
   function automatic int first_of(input logic [NSRC-1:0] set);
@@ -106,8 +131,7 @@ module tbl_tx_arb_chk #(
     return best;
   endfunction
 
-  // The order registered in one cycle is that of the counters then, so the
-  // picks are checked against the counters directly
+  // Check the picks against the charged counters of the last cycle
   // Leave two cycles after a reset or flush unchecked. A simulator that takes
   // the disable condition at its present value drops the first flag in the
   // cycle it guards, so a second one covers that cycle.
@@ -155,7 +179,8 @@ module tbl_tx_arb_chk #(
     int low;
     low = -1;
     for (int v = 0; v < 8; v++)
-    if (vc_backlog_q[v] && (low < 0 || tag_before(vc_tag_q[v], vc_tag_q[low], v < low))) low = v;
+    if (vc_backlog_q[v] && (low < 0 || tag_before(vc_order_q[v], vc_order_q[low], v < low)))
+      low = v;
     any_backlog_q <= low >= 0;
     low_tag_q <= (low >= 0) ? vc_tag_q[low] : '0;
     low_inv_q <= (low >= 0) ? vc_inv_q[low] : '0;
@@ -288,9 +313,10 @@ module tbl_tx_arb_chk #(
 endmodule
 
 bind tbl_tx_arb tbl_tx_arb_chk #(
-    .NSRC  (NSRC),
-    .SRC_W (SRC_W),
-    .SRC_VC(SRC_VC)
+    .NSRC(NSRC),
+    .SRC_W(SRC_W),
+    .SRC_VC(SRC_VC),
+    .SRC_PORT(SRC_PORT)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -315,6 +341,7 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .gnt_charge_q   (gnt_charge_q),
     .cfg_vc_weight  (cfg_vc_weight),
     .vc_inv_q       (vc_inv_q),
+    .port_inv_q     (port_inv_q),
     .vc_backlog_q   (vc_backlog_q),
     .vc_renew_q     (vc_renew_q),
     .vc_near_q      (vc_near_q),

@@ -313,7 +313,6 @@ module tbl_tx_arb #(
   // compares. LEVEL_SPAN is 64 slots of service at weight 1, over three of the
   // largest charges, so sources that take turns stay clear of it.
   localparam integer TAG_W = 26;
-  localparam integer PROD_W = 21;
   localparam integer SPAN_BIT = 21;
   localparam [TAG_W-1:0] LEVEL_SPAN = 26'd1 << SPAN_BIT;
   localparam integer SPAN_SHIFT = 4;
@@ -337,35 +336,95 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  // Counter of the next cycle: lift a counter below the service level to the
-  // level while its source is idle or its weight has just changed, hold it
-  // within LEVEL_SPAN of the level otherwise, then add the grants
-  function automatic [TAG_W-1:0] tag_next_of;
+  // Counter before the grants are added: lift a counter below the service
+  // level to the level while its source is idle or its weight has just
+  // changed, hold it within LEVEL_SPAN of the level otherwise
+  function automatic [TAG_W-1:0] tag_base_of;
     input [TAG_W-1:0] tag;
     input [TAG_W-1:0] level;
     input lift;
-    input [PROD_W-1:0] add;
-    reg [TAG_W-1:0] rel, base;
+    reg [TAG_W-1:0] rel;
     begin
       rel = tag - level;
-      if (lift && rel[TAG_W-1]) base = level;
-      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT])) base = level - LEVEL_SPAN;
-      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT]) base = level + LEVEL_SPAN;
-      else base = tag;
-      tag_next_of = base + {{(TAG_W - PROD_W) {1'b0}}, add};
+      if (lift && rel[TAG_W-1]) tag_base_of = level;
+      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT])) tag_base_of = level - LEVEL_SPAN;
+      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT]) tag_base_of = level + LEVEL_SPAN;
+      else tag_base_of = tag;
+    end
+  endfunction
+
+  // Reduce three operands to a sum and a carry word. The carry word's bit 0 is
+  // always clear, which lets a caller inject a one there for a subtraction.
+  function automatic [2*TAG_W-1:0] csa_of;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    input [TAG_W-1:0] c;
+    reg [TAG_W-2:0] carry;
+    begin
+      carry  = (a[TAG_W-2:0] & b[TAG_W-2:0]) | (a[TAG_W-2:0] & c[TAG_W-2:0]) |
+          (b[TAG_W-2:0] & c[TAG_W-2:0]);
+      csa_of = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  // Product of a charge and an inverse weight as a sum and a carry word
+  function automatic [2*TAG_W-1:0] product_of;
+    input [5:0] charge;
+    input [INV_W-1:0] inverse;
+    reg [TAG_W-1:0] part[0:5];
+    reg [2*TAG_W-1:0] row0, row1, row2, row3;
+    integer k;
+    begin
+      for (k = 0; k < 6; k = k + 1)
+      part[k] = charge[k] ? ({{(TAG_W - INV_W) {1'b0}}, inverse} << k) : {TAG_W{1'b0}};
+      row0 = csa_of(part[0], part[1], part[2]);
+      row1 = csa_of(part[3], part[4], part[5]);
+      row2 = csa_of(row0[0+:TAG_W], row0[TAG_W+:TAG_W], row1[0+:TAG_W]);
+      row3 = csa_of(row2[0+:TAG_W], row2[TAG_W+:TAG_W], row1[TAG_W+:TAG_W]);
+      product_of = row3;
+    end
+  endfunction
+
+  // Sign of (a + b) - (c + d), the pairs in carry-save form, so that a compare
+  // of two charged counters takes a single carry chain
+  function automatic below_of;
+    input [2*TAG_W-1:0] ab;
+    input [2*TAG_W-1:0] cd;
+    reg [2*TAG_W-1:0] row0, row1;
+    reg [TAG_W-1:0] diff;
+    begin
+      row0 = csa_of(ab[0+:TAG_W], ab[TAG_W+:TAG_W], ~cd[0+:TAG_W]);
+      row0[TAG_W] = 1'b1;
+      row1 = csa_of(row0[0+:TAG_W], row0[TAG_W+:TAG_W], ~cd[TAG_W+:TAG_W]);
+      row1[TAG_W] = 1'b1;
+      diff = row1[0+:TAG_W] + row1[TAG_W+:TAG_W];
+      below_of = diff[TAG_W-1];
+    end
+  endfunction
+
+  // Order of two charged counters in carry-save form, ties to a
+  function automatic order_le;
+    input [2*TAG_W-1:0] a;
+    input [2*TAG_W-1:0] b;
+    begin
+      order_le = ~below_of(b, a);
     end
   endfunction
 
   // A counter within 16 slots of service of the lowest backlogged counter, at
-  // that one's weight, may take a second grant in a cycle
+  // that one's weight, may take a second grant in a cycle. The charged counter
+  // comes in carry-save form and both differences are formed side by side.
   function automatic near_of;
-    input [TAG_W-1:0] tag;
+    input [2*TAG_W-1:0] charged;
     input [TAG_W-1:0] lowest;
     input [INV_W-1:0] lowest_inverse;
-    reg [TAG_W-1:0] rel;
+    reg [2*TAG_W-1:0] rel;
+    reg [  TAG_W-1:0] diff;
     begin
-      rel = tag - lowest;
-      near_of = rel[TAG_W-1] | (rel < span_of(lowest_inverse));
+      rel = csa_of(charged[0+:TAG_W], charged[TAG_W+:TAG_W], ~lowest);
+      rel[TAG_W] = 1'b1;
+      diff = rel[0+:TAG_W] + rel[TAG_W+:TAG_W];
+      near_of = diff[TAG_W-1] | below_of(rel, {{TAG_W{1'b0}}, span_of(lowest_inverse)});
     end
   endfunction
 
@@ -585,35 +644,45 @@ module tbl_tx_arb #(
   end
 
   // Charge each grant its slots, or a read request its response size, times
-  // the inverse weight of its VC and of its port
+  // the inverse weight of its VC and of its port. The products stay in
+  // carry-save form up to the order compares.
   wire [2:0] gvc1 = gnt_vc_q[2:0];
   wire [2:0] gvc2 = gnt_vc_q[5:3];
-  wire [PROD_W-1:0] vc_prod1 = gnt_charge_q[4:0] * vc_inv_q[gvc1];
-  wire [PROD_W-1:0] vc_prod2 = gnt_charge_q[9:5] * vc_inv_q[gvc2];
 
-  // Multiply per source, by the inverse of its own port, to keep the port decode
-  // off the counter path
-  reg [4:0] port_charge[0:NSRC-1];
+  // Sum the charges of each VC, which share its inverse
+  reg [5:0] vc_charge[0:NVC-1];
+  integer gc;
+  always @(*) begin
+    for (gc = 0; gc < NVC; gc = gc + 1)
+    vc_charge[gc] = ((gnt_valid_q[0] && gvc1 == gc[2:0]) ? {1'b0, gnt_charge_q[4:0]} : 6'd0) +
+        ((gnt_valid_q[1] && gvc2 == gc[2:0]) ? {1'b0, gnt_charge_q[9:5]} : 6'd0);
+  end
+
+  // Take each source's charge by its own port's inverse, to keep the port
+  // decode off the counter path
+  reg [5:0] port_charge[0:NSRC-1];
   integer gp;
   always @(*) begin
     for (gp = 0; gp < NSRC; gp = gp + 1)
-    port_charge[gp] = pick1_q[gp] ? gnt_charge_q[4:0] : (pick2_q[gp] ? gnt_charge_q[9:5] : 5'd0);
+    port_charge[gp] = {
+      1'b0, pick1_q[gp] ? gnt_charge_q[4:0] : (pick2_q[gp] ? gnt_charge_q[9:5] : 5'd0)
+    };
   end
 
   // VC counters and the service level, the largest counter granted. A VC that
   // runs ahead on second grants raises the level and so lifts the others with
-  // it, which keeps their order rather than holding it at the upper bound. The
-  // order bits are formed from the new counters in the same cycle, so a grant
-  // shows in the order two cycles after it is made. The near bits take the
-  // charged counter before it is held or lifted, which keeps the level compare
-  // off their path.
+  // it, which keeps their order rather than holding it at the upper bound.
+  // The order and near bits are formed from the charged counter before it is
+  // held or lifted, which keeps the level compare off their path. A grant then
+  // shows in the order two cycles after it is made, and a hold or lift one
+  // cycle later.
   reg [TAG_W-1:0] vc_tag_q[0:NVC-1];
   reg [TAG_W-1:0] vc_level_q;
   reg [TAG_W-1:0] vc_tag_d[0:NVC-1];
-  reg [TAG_W-1:0] vc_charged[0:NVC-1];
+  reg [2*TAG_W-1:0] vc_charged[0:NVC-1];
+  reg [2*TAG_W-1:0] vc_add, vc_next;
   reg [TAG_W-1:0] vc_level_d;
-  reg [PROD_W-1:0] vc_add;
-  reg [NVC-1:0] vc_lowest;
+  reg [  NVC-1:0] vc_lowest;
   reg [TAG_W-1:0] vc_low_tag;
   reg [INV_W-1:0] vc_low_inv;
   integer tv, tu;
@@ -633,12 +702,16 @@ module tbl_tx_arb #(
     if (gnt_valid_q[0] && !tag_le(vc_tag_q[gvc1], vc_level_d)) vc_level_d = vc_tag_q[gvc1];
     if (gnt_valid_q[1] && !tag_le(vc_tag_q[gvc2], vc_level_d)) vc_level_d = vc_tag_q[gvc2];
     for (tv = 0; tv < NVC; tv = tv + 1) begin
-      vc_add = {PROD_W{1'b0}};
-      if (gnt_valid_q[0] && gvc1 == tv[2:0]) vc_add = vc_add + vc_prod1;
-      if (gnt_valid_q[1] && gvc2 == tv[2:0]) vc_add = vc_add + vc_prod2;
-      vc_charged[tv] = vc_tag_q[tv] + {{(TAG_W - PROD_W) {1'b0}}, vc_add};
-      vc_tag_d[tv] =
-          tag_next_of(vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv], vc_add);
+      vc_add = product_of(vc_charge[tv], vc_inv_q[tv]);
+      vc_charged[tv] = csa_of(vc_tag_q[tv], vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W]);
+      vc_next = csa_of(
+        tag_base_of(
+          vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv]
+        ),
+        vc_add[0+:TAG_W],
+        vc_add[TAG_W+:TAG_W]
+      );
+      vc_tag_d[tv] = vc_next[0+:TAG_W] + vc_next[TAG_W+:TAG_W];
     end
   end
 
@@ -663,24 +736,24 @@ module tbl_tx_arb #(
         vc_near_q[rv] <= ~|vc_backlog_q | near_of(vc_charged[rv], vc_low_tag, vc_low_inv);
         for (ru = 0; ru < NVC; ru = ru + 1) begin
           if (rv == ru) vc_before_q[NVC*rv+ru] <= 1'b0;
-          else if (rv < ru) vc_before_q[NVC*rv+ru] <= tag_le(vc_tag_d[rv], vc_tag_d[ru]);
-          else vc_before_q[NVC*rv+ru] <= ~tag_le(vc_tag_d[ru], vc_tag_d[rv]);
+          else if (rv < ru) vc_before_q[NVC*rv+ru] <= order_le(vc_charged[rv], vc_charged[ru]);
+          else vc_before_q[NVC*rv+ru] <= ~order_le(vc_charged[ru], vc_charged[rv]);
         end
       end
     end
   end
 
   // Port counters of the sources that share a VC, with a service level per VC
-  reg [TAG_W-1:0] port_tag_q  [0:NSRC-1];
-  reg [TAG_W-1:0] port_level_q[ 0:NVC-1];
-  reg [TAG_W-1:0] port_tag_d  [0:NSRC-1];
-  reg [TAG_W-1:0] port_charged[0:NSRC-1];
-  reg [TAG_W-1:0] port_level_d[ 0:NVC-1];
+  reg [  TAG_W-1:0] port_tag_q  [0:NSRC-1];
+  reg [  TAG_W-1:0] port_level_q[ 0:NVC-1];
+  reg [  TAG_W-1:0] port_tag_d  [0:NSRC-1];
+  reg [2*TAG_W-1:0] port_charged[0:NSRC-1];
+  reg [2*TAG_W-1:0] port_add, port_next;
+  reg [TAG_W-1:0] port_level_d[0:NVC-1];
   reg [TAG_W-1:0] granted1, granted2;
-  reg [PROD_W-1:0] port_add;
-  reg [  NSRC-1:0] port_lowest;
-  reg [ TAG_W-1:0] port_low_tag[0:NVC-1];
-  reg [ INV_W-1:0] port_low_inv[0:NVC-1];
+  reg [ NSRC-1:0] port_lowest;
+  reg [TAG_W-1:0] port_low_tag[0:NVC-1];
+  reg [INV_W-1:0] port_low_inv[0:NVC-1];
   integer ts, tt;
   always @(*) begin
     for (ts = 0; ts < NVC; ts = ts + 1) begin
@@ -711,14 +784,18 @@ module tbl_tx_arb #(
         port_level_d[ts] = granted2;
     end
     for (ts = 0; ts < NSRC; ts = ts + 1) begin
-      port_add = port_charge[ts] * port_inv_q[SRC_PORT[2*ts+:2]];
-      port_charged[ts] = port_tag_q[ts] + {{(TAG_W - PROD_W) {1'b0}}, port_add};
-      port_tag_d[ts] = tag_next_of(
-        port_tag_q[ts],
-        port_level_q[SRC_VC[3*ts+:3]],
-        ~port_backlog_q[ts] | port_renew_q[SRC_PORT[2*ts+:2]],
-        port_add
+      port_add = product_of(port_charge[ts], port_inv_q[SRC_PORT[2*ts+:2]]);
+      port_charged[ts] = csa_of(port_tag_q[ts], port_add[0+:TAG_W], port_add[TAG_W+:TAG_W]);
+      port_next = csa_of(
+        tag_base_of(
+          port_tag_q[ts],
+          port_level_q[SRC_VC[3*ts+:3]],
+          ~port_backlog_q[ts] | port_renew_q[SRC_PORT[2*ts+:2]]
+        ),
+        port_add[0+:TAG_W],
+        port_add[TAG_W+:TAG_W]
       );
+      port_tag_d[ts] = port_next[0+:TAG_W] + port_next[TAG_W+:TAG_W];
     end
   end
 
@@ -748,8 +825,9 @@ module tbl_tx_arb #(
         );
         for (rt = 0; rt < NSRC; rt = rt + 1) begin
           if (rs == rt || SRC_VC[3*rs+:3] != SRC_VC[3*rt+:3]) port_before_q[NSRC*rs+rt] <= 1'b0;
-          else if (rs < rt) port_before_q[NSRC*rs+rt] <= tag_le(port_tag_d[rs], port_tag_d[rt]);
-          else port_before_q[NSRC*rs+rt] <= ~tag_le(port_tag_d[rt], port_tag_d[rs]);
+          else if (rs < rt)
+            port_before_q[NSRC*rs+rt] <= order_le(port_charged[rs], port_charged[rt]);
+          else port_before_q[NSRC*rs+rt] <= ~order_le(port_charged[rt], port_charged[rs]);
         end
       end
     end
