@@ -148,9 +148,13 @@ lifted with the idle ones, unless its own cap still covers it. A VC that waits
 only for the shared pool's total keeps its place. Grants made before a new
 weight is in force are charged at the old weight. The order and near bits are
 formed from each counter with its grants added but before it is held or lifted,
-which keeps the level compare off their path. The products of charge and
-inverse weight stay in carry-save form up to these compares, so each compare
-takes a single carry chain. Because of the order lag, a source that reaches the
+which keeps the level compare off their path. Each product of charge and
+inverse weight is taken as two multiples of the inverse weight, one per octal
+digit of the charge, from the odd multiples that are registered with the
+inverse weights. The two multiples are not summed ahead of these compares, so
+each compare takes a single carry chain. The next counter is summed from the
+counter and from the level while the level compare is made, and the compare
+only selects between them. Because of the order lag, a source that reaches the
 front may take one more grant than its counter allows, which is charged and so
 evens out. A flush clears every counter.
 

@@ -308,13 +308,12 @@ module tbl_tx_arb #(
   localparam [256*INV_W-1:0] INVERSE = inverse_table(0);
   localparam [INV_W-1:0] INVERSE_ONE = 16'd32768;
 
-  // Service counters. Every counter is held within LEVEL_SPAN of the service
+  // Service counters. Every counter is held within 2^SPAN_BIT of the service
   // level, so counters differ by far less than the half range of the modular
-  // compares. LEVEL_SPAN is 64 slots of service at weight 1, over three of the
+  // compares. The bound is 64 slots of service at weight 1, over three of the
   // largest charges, so sources that take turns stay clear of it.
   localparam integer TAG_W = 26;
   localparam integer SPAN_BIT = 21;
-  localparam [TAG_W-1:0] LEVEL_SPAN = 26'd1 << SPAN_BIT;
   localparam integer SPAN_SHIFT = 4;
 
   // Sixteen slots of service at a weight
@@ -336,20 +335,51 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  // Counter before the grants are added: lift a counter below the service
-  // level to the level while its source is idle or its weight has just
-  // changed, hold it within LEVEL_SPAN of the level otherwise
-  function automatic [TAG_W-1:0] tag_base_of;
+  // Service level after up to two grants, the larger of the level and the
+  // granted counters. The three compares are made side by side.
+  function automatic [TAG_W-1:0] level_next_of;
+    input [TAG_W-1:0] level;
+    input [TAG_W-1:0] tag1;
+    input valid1;
+    input [TAG_W-1:0] tag2;
+    input valid2;
+    reg above1, above2, over1;
+    begin
+      above1 = valid1 & ~tag_le(tag1, level);
+      above2 = valid2 & ~tag_le(tag2, level);
+      over1  = valid2 & ~tag_le(tag2, tag1);
+      if (above1 ? over1 : above2) level_next_of = tag2;
+      else if (above1) level_next_of = tag1;
+      else level_next_of = level;
+    end
+  endfunction
+
+  // Counter of the next cycle: lift a counter below the service level to the
+  // level while its source is idle or its weight has just changed, hold it
+  // within 2^SPAN_BIT of the level otherwise, then add the grants. The grants
+  // are added to the counter and to the level side by side with the level
+  // compare, and a bound differs from the level only above SPAN_BIT.
+  function automatic [TAG_W-1:0] tag_next_of;
     input [TAG_W-1:0] tag;
     input [TAG_W-1:0] level;
     input lift;
-    reg [TAG_W-1:0] rel;
+    input [2*TAG_W-1:0] add;
+    reg [TAG_W-1:0] rel, tag_sum, level_sum;
+    reg [2*TAG_W-1:0] tag_add, level_add;
+    reg [TAG_W-SPAN_BIT-1:0] top;
     begin
       rel = tag - level;
-      if (lift && rel[TAG_W-1]) tag_base_of = level;
-      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT])) tag_base_of = level - LEVEL_SPAN;
-      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT]) tag_base_of = level + LEVEL_SPAN;
-      else tag_base_of = tag;
+      tag_add = csa_of(tag, add[0+:TAG_W], add[TAG_W+:TAG_W]);
+      level_add = csa_of(level, add[0+:TAG_W], add[TAG_W+:TAG_W]);
+      tag_sum = tag_add[0+:TAG_W] + tag_add[TAG_W+:TAG_W];
+      level_sum = level_add[0+:TAG_W] + level_add[TAG_W+:TAG_W];
+      top = level_sum[TAG_W-1:SPAN_BIT];
+      if (lift && rel[TAG_W-1]) tag_next_of = level_sum;
+      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT]))
+        tag_next_of = {top - 1'b1, level_sum[SPAN_BIT-1:0]};
+      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT])
+        tag_next_of = {top + 1'b1, level_sum[SPAN_BIT-1:0]};
+      else tag_next_of = tag_sum;
     end
   endfunction
 
@@ -367,21 +397,52 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  // Product of a charge and an inverse weight as a sum and a carry word
+  // Odd multiples 3, 5 and 7 of an inverse weight
+  localparam integer ODD_W = 18;
+
+  function automatic [3*ODD_W-1:0] odd_of;
+    input [INV_W-1:0] inverse;
+    reg [ODD_W-1:0] base;
+    begin
+      base   = {{(ODD_W - INV_W) {1'b0}}, inverse};
+      odd_of = {base * 3'd7, base * 3'd5, base * 3'd3};
+    end
+  endfunction
+
+  // Multiple 0 to 7 of an inverse weight, from the registered odd multiples
+  function automatic [TAG_W-1:0] multiple_of;
+    input [2:0] digit;
+    input [INV_W-1:0] inverse;
+    input [3*ODD_W-1:0] odd;
+    reg [TAG_W-1:0] one, three, five, seven;
+    begin
+      one   = {{(TAG_W - INV_W) {1'b0}}, inverse};
+      three = {{(TAG_W - ODD_W) {1'b0}}, odd[0+:ODD_W]};
+      five  = {{(TAG_W - ODD_W) {1'b0}}, odd[ODD_W+:ODD_W]};
+      seven = {{(TAG_W - ODD_W) {1'b0}}, odd[2*ODD_W+:ODD_W]};
+      case (digit)
+        3'd0: multiple_of = {TAG_W{1'b0}};
+        3'd1: multiple_of = one;
+        3'd2: multiple_of = one << 1;
+        3'd3: multiple_of = three;
+        3'd4: multiple_of = one << 2;
+        3'd5: multiple_of = five;
+        3'd6: multiple_of = three << 1;
+        default: multiple_of = seven;
+      endcase
+    end
+  endfunction
+
+  // Product of a charge and an inverse weight as two words, one multiple per
+  // octal digit of the charge, so that no adder sits in front of the compares
   function automatic [2*TAG_W-1:0] product_of;
     input [5:0] charge;
     input [INV_W-1:0] inverse;
-    reg [TAG_W-1:0] part[0:5];
-    reg [2*TAG_W-1:0] row0, row1, row2, row3;
-    integer k;
+    input [3*ODD_W-1:0] odd;
     begin
-      for (k = 0; k < 6; k = k + 1)
-      part[k] = charge[k] ? ({{(TAG_W - INV_W) {1'b0}}, inverse} << k) : {TAG_W{1'b0}};
-      row0 = csa_of(part[0], part[1], part[2]);
-      row1 = csa_of(part[3], part[4], part[5]);
-      row2 = csa_of(row0[0+:TAG_W], row0[TAG_W+:TAG_W], row1[0+:TAG_W]);
-      row3 = csa_of(row2[0+:TAG_W], row2[TAG_W+:TAG_W], row1[TAG_W+:TAG_W]);
-      product_of = row3;
+      product_of = {
+        multiple_of(charge[5:3], inverse, odd) << 3, multiple_of(charge[2:0], inverse, odd)
+      };
     end
   endfunction
 
@@ -435,6 +496,8 @@ module tbl_tx_arb #(
   reg [INV_W-1:0] port_inv_q[0:3];
   reg [INV_W-1:0] vc_inv_d[0:NVC-1];
   reg [INV_W-1:0] port_inv_d[0:3];
+  reg [3*ODD_W-1:0] vc_odd_q[0:NVC-1];
+  reg [3*ODD_W-1:0] port_odd_q[0:3];
   integer iw;
   always @(*) begin
     for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_d[iw] = INVERSE[INV_W*vc_weight_q[8*iw+:8]+:INV_W];
@@ -450,6 +513,8 @@ module tbl_tx_arb #(
       port_weight_q <= {4{8'd1}};
       for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_q[iw] <= INVERSE_ONE;
       for (iw = 0; iw < 4; iw = iw + 1) port_inv_q[iw] <= INVERSE_ONE;
+      for (iw = 0; iw < NVC; iw = iw + 1) vc_odd_q[iw] <= odd_of(INVERSE_ONE);
+      for (iw = 0; iw < 4; iw = iw + 1) port_odd_q[iw] <= odd_of(INVERSE_ONE);
       vc_renew_q   <= {NVC{1'b0}};
       port_renew_q <= 4'd0;
     end else begin
@@ -457,10 +522,12 @@ module tbl_tx_arb #(
       port_weight_q <= cfg_port_weight;
       for (iw = 0; iw < NVC; iw = iw + 1) begin
         vc_inv_q[iw]   <= vc_inv_d[iw];
+        vc_odd_q[iw]   <= odd_of(vc_inv_d[iw]);
         vc_renew_q[iw] <= vc_inv_d[iw] != vc_inv_q[iw];
       end
       for (iw = 0; iw < 4; iw = iw + 1) begin
         port_inv_q[iw]   <= port_inv_d[iw];
+        port_odd_q[iw]   <= odd_of(port_inv_d[iw]);
         port_renew_q[iw] <= port_inv_d[iw] != port_inv_q[iw];
       end
     end
@@ -680,9 +747,9 @@ module tbl_tx_arb #(
   reg [TAG_W-1:0] vc_level_q;
   reg [TAG_W-1:0] vc_tag_d[0:NVC-1];
   reg [2*TAG_W-1:0] vc_charged[0:NVC-1];
-  reg [2*TAG_W-1:0] vc_add, vc_next;
+  reg [2*TAG_W-1:0] vc_add;
   reg [TAG_W-1:0] vc_level_d;
-  reg [  NVC-1:0] vc_lowest;
+  reg [NVC-1:0] vc_lowest;
   reg [TAG_W-1:0] vc_low_tag;
   reg [INV_W-1:0] vc_low_inv;
   integer tv, tu;
@@ -698,20 +765,13 @@ module tbl_tx_arb #(
         vc_low_inv = vc_low_inv | vc_inv_q[tv];
       end
     end
-    vc_level_d = vc_level_q;
-    if (gnt_valid_q[0] && !tag_le(vc_tag_q[gvc1], vc_level_d)) vc_level_d = vc_tag_q[gvc1];
-    if (gnt_valid_q[1] && !tag_le(vc_tag_q[gvc2], vc_level_d)) vc_level_d = vc_tag_q[gvc2];
+    vc_level_d =
+        level_next_of(vc_level_q, vc_tag_q[gvc1], gnt_valid_q[0], vc_tag_q[gvc2], gnt_valid_q[1]);
     for (tv = 0; tv < NVC; tv = tv + 1) begin
-      vc_add = product_of(vc_charge[tv], vc_inv_q[tv]);
+      vc_add = product_of(vc_charge[tv], vc_inv_q[tv], vc_odd_q[tv]);
       vc_charged[tv] = csa_of(vc_tag_q[tv], vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W]);
-      vc_next = csa_of(
-        tag_base_of(
-          vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv]
-        ),
-        vc_add[0+:TAG_W],
-        vc_add[TAG_W+:TAG_W]
-      );
-      vc_tag_d[tv] = vc_next[0+:TAG_W] + vc_next[TAG_W+:TAG_W];
+      vc_tag_d[tv] =
+          tag_next_of(vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv], vc_add);
     end
   end
 
@@ -748,8 +808,8 @@ module tbl_tx_arb #(
   reg [  TAG_W-1:0] port_level_q[ 0:NVC-1];
   reg [  TAG_W-1:0] port_tag_d  [0:NSRC-1];
   reg [2*TAG_W-1:0] port_charged[0:NSRC-1];
-  reg [2*TAG_W-1:0] port_add, port_next;
-  reg [TAG_W-1:0] port_level_d[0:NVC-1];
+  reg [2*TAG_W-1:0] port_add;
+  reg [  TAG_W-1:0] port_level_d[ 0:NVC-1];
   reg [TAG_W-1:0] granted1, granted2;
   reg [ NSRC-1:0] port_lowest;
   reg [TAG_W-1:0] port_low_tag[0:NVC-1];
@@ -776,26 +836,27 @@ module tbl_tx_arb #(
       if (pick1_q[ts] && !LONE[ts]) granted1 = granted1 | port_tag_q[ts];
       if (pick2_q[ts] && !LONE[ts]) granted2 = granted2 | port_tag_q[ts];
     end
-    for (ts = 0; ts < NVC; ts = ts + 1) begin
-      port_level_d[ts] = port_level_q[ts];
-      if (|(pick1_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted1, port_level_d[ts]))
-        port_level_d[ts] = granted1;
-      if (|(pick2_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted2, port_level_d[ts]))
-        port_level_d[ts] = granted2;
-    end
+    for (ts = 0; ts < NVC; ts = ts + 1)
+    port_level_d[ts] = level_next_of(
+      port_level_q[ts],
+      granted1,
+      |(pick1_q & ~LONE & vc_members(
+        ts[2:0]
+      )),
+      granted2,
+      |(pick2_q & ~LONE & vc_members(
+        ts[2:0]))
+    );
     for (ts = 0; ts < NSRC; ts = ts + 1) begin
-      port_add = product_of(port_charge[ts], port_inv_q[SRC_PORT[2*ts+:2]]);
+      port_add =
+          product_of(port_charge[ts], port_inv_q[SRC_PORT[2*ts+:2]], port_odd_q[SRC_PORT[2*ts+:2]]);
       port_charged[ts] = csa_of(port_tag_q[ts], port_add[0+:TAG_W], port_add[TAG_W+:TAG_W]);
-      port_next = csa_of(
-        tag_base_of(
-          port_tag_q[ts],
-          port_level_q[SRC_VC[3*ts+:3]],
-          ~port_backlog_q[ts] | port_renew_q[SRC_PORT[2*ts+:2]]
-        ),
-        port_add[0+:TAG_W],
-        port_add[TAG_W+:TAG_W]
+      port_tag_d[ts] = tag_next_of(
+        port_tag_q[ts],
+        port_level_q[SRC_VC[3*ts+:3]],
+        ~port_backlog_q[ts] | port_renew_q[SRC_PORT[2*ts+:2]],
+        port_add
       );
-      port_tag_d[ts] = port_next[0+:TAG_W] + port_next[TAG_W+:TAG_W];
     end
   end
 
