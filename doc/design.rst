@@ -92,21 +92,22 @@ Up to two messages are granted per cycle, and both debit the tracker in the
 grant cycle. The sources are ordered by service counters (below): by the
 counter of their VC, between the ports of one VC by the counter of their port,
 and on equal counters by source number. The first grant goes to the first
-source in that order that can take a grant. The second goes to the first
-source after it that can take a second grant and whose counters are near the
-lowest backlogged ones, that is less than 16 slots of service above them at
-that lowest VC's or port's weight. The two grants of a cycle are then two
-messages from the front of the order, and a VC whose weight is low does not
-ride along with one whose weight is high. While the aligner holds at most one
-granted row that it has not fetched, the second grant may go to any source
-after the first, so that a source that cannot fill the link alone (one grant a
-cycle, one row a cycle into its queue) leaves the rest of the flit to the
-others. Such a grant is charged like any other. A second grant on one pool
-needs room for both at their largest size, and a source that can take a second
-grant can also take a first. The order is kept in registers, one bit for each
-pair of VCs and each pair of ports of one VC, so each pick is an AND-OR of the
-credit bits and registered bits. The grant registers gather the source, size,
-rows, VC and pool behind each pick. The pick lives in ``tbl_tx_arb_pick``.
+source in that order that can take a grant. The second goes to the first source
+after it that can take a second grant and whose counters are near the lowest
+backlogged ones, that is less than 16 slots of service above them at that
+lowest VC's or port's weight. The two grants of a cycle are then two messages
+from the front of the order, and a VC whose weight is low does not ride along
+with one whose weight is high. While the aligner holds at most one granted row
+that it has not fetched, the second grant may go to any source after the first,
+so that a source that cannot fill the link alone (one grant a cycle, one row a
+cycle into its queue) leaves the rest of the flit to the others. Such a grant
+is charged like any other. A second grant on one pool needs room for both at
+their largest size, and a source that can take a second grant can also take a
+first. The order is kept in registers, one bit for each pair of VCs and each
+pair of ports of one VC, so each pick is an AND-OR of the credit bits and
+registered bits. The grant registers gather the source, size, rows, VC and pool
+behind each pick, and each grant's charge is also registered on its VC's own
+bits for the counters. The pick lives in ``tbl_tx_arb_pick``.
 
 Each VC has a service counter, and so has each source of a request VC in the
 endpoint, for its port within the VC. A grant adds its charge times the

@@ -658,6 +658,22 @@ module tbl_tx_arb #(
     end
   end
 
+  // Register the charge of each grant on its VC's own bits, so the counters
+  // need no VC decode
+  reg [5*NVC-1:0] vc_charge1_q, vc_charge2_q;
+  integer cv;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc_charge1_q <= {5 * NVC{1'b0}};
+      vc_charge2_q <= {5 * NVC{1'b0}};
+    end else begin
+      for (cv = 0; cv < NVC; cv = cv + 1) begin
+        vc_charge1_q[5*cv+:5] <= (enable && f_vc1[cv]) ? charge1 : 5'd0;
+        vc_charge2_q[5*cv+:5] <= (enable && f_vc2[cv]) ? charge2 : 5'd0;
+      end
+    end
+  end
+
   // Register the grants
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -716,15 +732,6 @@ module tbl_tx_arb #(
   wire [2:0] gvc1 = gnt_vc_q[2:0];
   wire [2:0] gvc2 = gnt_vc_q[5:3];
 
-  // Sum the charges of each VC, which share its inverse
-  reg [5:0] vc_charge[0:NVC-1];
-  integer gc;
-  always @(*) begin
-    for (gc = 0; gc < NVC; gc = gc + 1)
-    vc_charge[gc] = ((gnt_valid_q[0] && gvc1 == gc[2:0]) ? {1'b0, gnt_charge_q[4:0]} : 6'd0) +
-        ((gnt_valid_q[1] && gvc2 == gc[2:0]) ? {1'b0, gnt_charge_q[9:5]} : 6'd0);
-  end
-
   // Take each source's charge by its own port's inverse, to keep the port
   // decode off the counter path
   reg [5:0] port_charge[0:NSRC-1];
@@ -747,9 +754,9 @@ module tbl_tx_arb #(
   reg [TAG_W-1:0] vc_level_q;
   reg [TAG_W-1:0] vc_tag_d[0:NVC-1];
   reg [2*TAG_W-1:0] vc_charged[0:NVC-1];
-  reg [2*TAG_W-1:0] vc_add;
+  reg [2*TAG_W-1:0] vc_first, vc_second, vc_add;
   reg [TAG_W-1:0] vc_level_d;
-  reg [NVC-1:0] vc_lowest;
+  reg [  NVC-1:0] vc_lowest;
   reg [TAG_W-1:0] vc_low_tag;
   reg [INV_W-1:0] vc_low_inv;
   integer tv, tu;
@@ -768,7 +775,10 @@ module tbl_tx_arb #(
     vc_level_d =
         level_next_of(vc_level_q, vc_tag_q[gvc1], gnt_valid_q[0], vc_tag_q[gvc2], gnt_valid_q[1]);
     for (tv = 0; tv < NVC; tv = tv + 1) begin
-      vc_add = product_of(vc_charge[tv], vc_inv_q[tv], vc_odd_q[tv]);
+      vc_first = product_of({1'b0, vc_charge1_q[5*tv+:5]}, vc_inv_q[tv], vc_odd_q[tv]);
+      vc_second = product_of({1'b0, vc_charge2_q[5*tv+:5]}, vc_inv_q[tv], vc_odd_q[tv]);
+      vc_add = csa_of(vc_first[0+:TAG_W], vc_first[TAG_W+:TAG_W], vc_second[0+:TAG_W]);
+      vc_add = csa_of(vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W], vc_second[TAG_W+:TAG_W]);
       vc_charged[tv] = csa_of(vc_tag_q[tv], vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W]);
       vc_tag_d[tv] =
           tag_next_of(vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv], vc_add);
