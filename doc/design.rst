@@ -153,11 +153,12 @@ which keeps the level compare off their path. Each product of charge and
 inverse weight is taken as two multiples of the inverse weight, one per octal
 digit of the charge, from the odd multiples that are registered with the
 inverse weights. The two multiples are not summed ahead of these compares, so
-each compare takes a single carry chain. The next counter is summed from the
-counter and from the level while the level compare is made, and the compare
-only selects between them. Because of the order lag, a source that reaches the
-front may take one more grant than its counter allows, which is charged and so
-evens out. A flush clears every counter.
+each compare takes a single carry, which is formed by a parallel prefix. The
+next counter is summed from the counter and from the level while the level
+compare is made, and the compare only selects between them. Because of the
+order lag, a source that reaches the front may take one more grant than its
+counter allows, which is charged and so evens out. A flush clears every
+counter.
 
 The aligner fetches up to three granted rows per cycle in grant order, each from
 its own bank. Rows of one source lie in consecutive banks, so only a row of

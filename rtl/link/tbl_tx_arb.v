@@ -371,8 +371,8 @@ module tbl_tx_arb #(
       rel = tag - level;
       tag_add = csa_of(tag, add[0+:TAG_W], add[TAG_W+:TAG_W]);
       level_add = csa_of(level, add[0+:TAG_W], add[TAG_W+:TAG_W]);
-      tag_sum = tag_add[0+:TAG_W] + tag_add[TAG_W+:TAG_W];
-      level_sum = level_add[0+:TAG_W] + level_add[TAG_W+:TAG_W];
+      tag_sum = sum_of(tag_add[0+:TAG_W], tag_add[TAG_W+:TAG_W]);
+      level_sum = sum_of(level_add[0+:TAG_W], level_add[TAG_W+:TAG_W]);
       top = level_sum[TAG_W-1:SPAN_BIT];
       if (lift && rel[TAG_W-1]) tag_next_of = level_sum;
       else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT]))
@@ -446,6 +446,27 @@ module tbl_tx_arb #(
     end
   endfunction
 
+  // Sum of two words with its carries from a parallel prefix, since a ripple
+  // carry over the whole width does not fit the cycle behind the product words
+  function automatic [TAG_W-1:0] sum_of;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    reg [TAG_W-1:0] generate_bits, propagate_bits, half;
+    integer d, k;
+    begin
+      half = a ^ b;
+      generate_bits = a & b;
+      propagate_bits = half;
+      for (d = 1; d < TAG_W; d = d * 2) begin
+        for (k = TAG_W - 1; k >= d; k = k - 1) begin
+          generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-d]);
+          propagate_bits[k] = propagate_bits[k] & propagate_bits[k-d];
+        end
+      end
+      sum_of = half ^ {generate_bits[TAG_W-2:0], 1'b0};
+    end
+  endfunction
+
   // Sign of (a + b) - (c + d), the pairs in carry-save form, so that a compare
   // of two charged counters takes a single carry chain
   function automatic below_of;
@@ -458,7 +479,7 @@ module tbl_tx_arb #(
       row0[TAG_W] = 1'b1;
       row1 = csa_of(row0[0+:TAG_W], row0[TAG_W+:TAG_W], ~cd[TAG_W+:TAG_W]);
       row1[TAG_W] = 1'b1;
-      diff = row1[0+:TAG_W] + row1[TAG_W+:TAG_W];
+      diff = sum_of(row1[0+:TAG_W], row1[TAG_W+:TAG_W]);
       below_of = diff[TAG_W-1];
     end
   endfunction
@@ -484,7 +505,7 @@ module tbl_tx_arb #(
     begin
       rel = csa_of(charged[0+:TAG_W], charged[TAG_W+:TAG_W], ~lowest);
       rel[TAG_W] = 1'b1;
-      diff = rel[0+:TAG_W] + rel[TAG_W+:TAG_W];
+      diff = sum_of(rel[0+:TAG_W], rel[TAG_W+:TAG_W]);
       near_of = diff[TAG_W-1] | below_of(rel, {{TAG_W{1'b0}}, span_of(lowest_inverse)});
     end
   endfunction
