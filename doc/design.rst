@@ -115,21 +115,22 @@ Up to two messages are granted per cycle, and both debit the tracker in the
 grant cycle. The sources are ordered by service counters (below): by the
 counter of their VC, between the ports of one VC by the counter of their port,
 and on equal counters by source number. The first grant goes to the first
-source in that order that can take a grant. The second goes to the first
-source after it that can take a second grant and whose counters are near the
-lowest backlogged ones, that is less than 16 slots of service above them at
-that lowest VC's or port's weight. The two grants of a cycle are then two
-messages from the front of the order, and a VC whose weight is low does not
-ride along with one whose weight is high. While the aligner holds at most one
-granted row that it has not fetched, the second grant may go to any source
-after the first, so that a source that cannot fill the link alone (one grant a
-cycle, one row a cycle into its queue) leaves the rest of the flit to the
-others. Such a grant is charged like any other. A second grant on one pool
-needs room for both at their largest size, and a source that can take a second
-grant can also take a first. The order is kept in registers, one bit for each
-pair of VCs and each pair of ports of one VC, so each pick is an AND-OR of the
-credit bits and registered bits. The grant registers gather the source, size,
-rows, VC and pool behind each pick. The pick lives in ``tbl_tx_arb_pick``.
+source in that order that can take a grant. The second goes to the first source
+after it that can take a second grant and whose counters are near the lowest
+backlogged ones, that is less than 16 slots of service above them at that
+lowest VC's or port's weight. The two grants of a cycle are then two messages
+from the front of the order, and a VC whose weight is low does not ride along
+with one whose weight is high. While the aligner holds at most one granted row
+that it has not fetched, the second grant may go to any source after the first,
+so that a source that cannot fill the link alone (one grant a cycle, one row a
+cycle into its queue) leaves the rest of the flit to the others. Such a grant
+is charged like any other. A second grant on one pool needs room for both at
+their largest size, and a source that can take a second grant can also take a
+first. The order is kept in registers, one bit for each pair of VCs and each
+pair of ports of one VC, so each pick is an AND-OR of the credit bits and
+registered bits. The grant registers gather the source, size, rows, VC and pool
+behind each pick, and each grant's charge is also registered on its VC's own
+bits for the counters. The pick lives in ``tbl_tx_arb_pick``.
 
 Each VC has a service counter, and so has each source of a request VC in the
 endpoint, for its port within the VC. A grant adds its charge times the
@@ -151,24 +152,33 @@ near span             16 slots of service at the weight of the lowest backlogged
                       counter
 weight in force       two cycles after ``cfg_vc_weight`` or ``cfg_port_weight``
                       changes
-order lag             a grant shows in the order two cycles after it is made
+order lag             a grant shows in the order two cycles after it is made, a hold
+                      or lift three cycles after it
 ====================  ==============================================================
 
 The service level of a group (the VCs, or the ports of one VC) is the largest
 counter that has been granted. In each cycle a counter below the level is
-lifted to the level when its source is idle or its weight has just changed,
-so a source that was idle, stalled or served at its old weight does not bank
+lifted to the level when its source is idle or its weight has just changed, so
+a source that was idle, stalled or served at its old weight does not bank
 service. Every other counter is held within the level bound on either side of
 the level, which keeps all counters of a group well within half the counter
 range. A source is backlogged, and is not lifted, while it offers a whole
 message or is writing one. A VC whose stream cannot carry its weight share
-therefore stays below the level while it writes its next message and is
-served as soon as that message is whole, and the others share the rest of
-the link by their weights. At the VC level a whole message that its VC's
-credit has not covered since the last cycle does not count, so a VC stalled by
-its consumer is lifted with the idle ones, unless its own cap still covers it.
-A VC that waits only for the shared pool's total keeps its place. Grants made
-before a new weight is in force are charged at the old weight. Because of the
+therefore stays below the level while it writes its next message and is served
+as soon as that message is whole, and the others share the rest of the link by
+their weights. At the VC level a whole message that its VC's credit has not
+covered since the last cycle does not count, so a VC stalled by its consumer is
+lifted with the idle ones, unless its own cap still covers it. A VC that waits
+only for the shared pool's total keeps its place. Grants made before a new
+weight is in force are charged at the old weight. The order and near bits are
+formed from each counter with its grants added but before it is held or lifted,
+which keeps the level compare off their path. Each product of charge and
+inverse weight is taken as two multiples of the inverse weight, one per octal
+digit of the charge, from the odd multiples that are registered with the
+inverse weights. The two multiples are not summed ahead of these compares, so
+each compare takes a single carry, which is formed by a parallel prefix. The
+next counter is summed from the counter and from the level while the level
+compare is made, and the compare only selects between them. Because of the
 order lag, a source that reaches the front may take one more grant than its
 counter allows, which is charged and so evens out. A flush clears every
 counter.

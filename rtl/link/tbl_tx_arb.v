@@ -308,14 +308,12 @@ module tbl_tx_arb #(
   localparam [256*INV_W-1:0] INVERSE = inverse_table(0);
   localparam [INV_W-1:0] INVERSE_ONE = 16'd32768;
 
-  // Service counters. Every counter is held within LEVEL_SPAN of the service
+  // Service counters. Every counter is held within 2^SPAN_BIT of the service
   // level, so counters differ by far less than the half range of the modular
-  // compares. LEVEL_SPAN is 64 slots of service at weight 1, over three of the
+  // compares. The bound is 64 slots of service at weight 1, over three of the
   // largest charges, so sources that take turns stay clear of it.
   localparam integer TAG_W = 26;
-  localparam integer PROD_W = 21;
   localparam integer SPAN_BIT = 21;
-  localparam [TAG_W-1:0] LEVEL_SPAN = 26'd1 << SPAN_BIT;
   localparam integer SPAN_SHIFT = 4;
 
   // Sixteen slots of service at a weight
@@ -337,35 +335,178 @@ module tbl_tx_arb #(
     end
   endfunction
 
+  // Service level after up to two grants, the larger of the level and the
+  // granted counters. The three compares are made side by side.
+  function automatic [TAG_W-1:0] level_next_of;
+    input [TAG_W-1:0] level;
+    input [TAG_W-1:0] tag1;
+    input valid1;
+    input [TAG_W-1:0] tag2;
+    input valid2;
+    reg above1, above2, over1;
+    begin
+      above1 = valid1 & ~tag_le(tag1, level);
+      above2 = valid2 & ~tag_le(tag2, level);
+      over1  = valid2 & ~tag_le(tag2, tag1);
+      if (above1 ? over1 : above2) level_next_of = tag2;
+      else if (above1) level_next_of = tag1;
+      else level_next_of = level;
+    end
+  endfunction
+
   // Counter of the next cycle: lift a counter below the service level to the
   // level while its source is idle or its weight has just changed, hold it
-  // within LEVEL_SPAN of the level otherwise, then add the grants
+  // within 2^SPAN_BIT of the level otherwise, then add the grants. The grants
+  // are added to the counter and to the level side by side with the level
+  // compare, and a bound differs from the level only above SPAN_BIT.
   function automatic [TAG_W-1:0] tag_next_of;
     input [TAG_W-1:0] tag;
     input [TAG_W-1:0] level;
     input lift;
-    input [PROD_W-1:0] add;
-    reg [TAG_W-1:0] rel, base;
+    input [2*TAG_W-1:0] add;
+    reg [TAG_W-1:0] rel, tag_sum, level_sum;
+    reg [2*TAG_W-1:0] tag_add, level_add;
+    reg [TAG_W-SPAN_BIT-1:0] top;
     begin
       rel = tag - level;
-      if (lift && rel[TAG_W-1]) base = level;
-      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT])) base = level - LEVEL_SPAN;
-      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT]) base = level + LEVEL_SPAN;
-      else base = tag;
-      tag_next_of = base + {{(TAG_W - PROD_W) {1'b0}}, add};
+      tag_add = csa_of(tag, add[0+:TAG_W], add[TAG_W+:TAG_W]);
+      level_add = csa_of(level, add[0+:TAG_W], add[TAG_W+:TAG_W]);
+      tag_sum = sum_of(tag_add[0+:TAG_W], tag_add[TAG_W+:TAG_W]);
+      level_sum = sum_of(level_add[0+:TAG_W], level_add[TAG_W+:TAG_W]);
+      top = level_sum[TAG_W-1:SPAN_BIT];
+      if (lift && rel[TAG_W-1]) tag_next_of = level_sum;
+      else if (rel[TAG_W-1] && !(&rel[TAG_W-2:SPAN_BIT]))
+        tag_next_of = {top - 1'b1, level_sum[SPAN_BIT-1:0]};
+      else if (!rel[TAG_W-1] && |rel[TAG_W-2:SPAN_BIT])
+        tag_next_of = {top + 1'b1, level_sum[SPAN_BIT-1:0]};
+      else tag_next_of = tag_sum;
+    end
+  endfunction
+
+  // Reduce three operands to a sum and a carry word. The carry word's bit 0 is
+  // always clear, which lets a caller inject a one there for a subtraction.
+  function automatic [2*TAG_W-1:0] csa_of;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    input [TAG_W-1:0] c;
+    reg [TAG_W-2:0] carry;
+    begin
+      carry  = (a[TAG_W-2:0] & b[TAG_W-2:0]) | (a[TAG_W-2:0] & c[TAG_W-2:0]) |
+          (b[TAG_W-2:0] & c[TAG_W-2:0]);
+      csa_of = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  // Odd multiples 3, 5 and 7 of an inverse weight
+  localparam integer ODD_W = 18;
+
+  function automatic [3*ODD_W-1:0] odd_of;
+    input [INV_W-1:0] inverse;
+    reg [ODD_W-1:0] base;
+    begin
+      base   = {{(ODD_W - INV_W) {1'b0}}, inverse};
+      odd_of = {base * 3'd7, base * 3'd5, base * 3'd3};
+    end
+  endfunction
+
+  // Multiple 0 to 7 of an inverse weight, from the registered odd multiples
+  function automatic [TAG_W-1:0] multiple_of;
+    input [2:0] digit;
+    input [INV_W-1:0] inverse;
+    input [3*ODD_W-1:0] odd;
+    reg [TAG_W-1:0] one, three, five, seven;
+    begin
+      one   = {{(TAG_W - INV_W) {1'b0}}, inverse};
+      three = {{(TAG_W - ODD_W) {1'b0}}, odd[0+:ODD_W]};
+      five  = {{(TAG_W - ODD_W) {1'b0}}, odd[ODD_W+:ODD_W]};
+      seven = {{(TAG_W - ODD_W) {1'b0}}, odd[2*ODD_W+:ODD_W]};
+      case (digit)
+        3'd0: multiple_of = {TAG_W{1'b0}};
+        3'd1: multiple_of = one;
+        3'd2: multiple_of = one << 1;
+        3'd3: multiple_of = three;
+        3'd4: multiple_of = one << 2;
+        3'd5: multiple_of = five;
+        3'd6: multiple_of = three << 1;
+        default: multiple_of = seven;
+      endcase
+    end
+  endfunction
+
+  // Product of a charge and an inverse weight as two words, one multiple per
+  // octal digit of the charge, so that no adder sits in front of the compares
+  function automatic [2*TAG_W-1:0] product_of;
+    input [5:0] charge;
+    input [INV_W-1:0] inverse;
+    input [3*ODD_W-1:0] odd;
+    begin
+      product_of = {
+        multiple_of(charge[5:3], inverse, odd) << 3, multiple_of(charge[2:0], inverse, odd)
+      };
+    end
+  endfunction
+
+  // Sum of two words with its carries from a parallel prefix, since a ripple
+  // carry over the whole width does not fit the cycle behind the product words
+  function automatic [TAG_W-1:0] sum_of;
+    input [TAG_W-1:0] a;
+    input [TAG_W-1:0] b;
+    reg [TAG_W-1:0] generate_bits, propagate_bits, half;
+    integer d, k;
+    begin
+      half = a ^ b;
+      generate_bits = a & b;
+      propagate_bits = half;
+      for (d = 1; d < TAG_W; d = d * 2) begin
+        for (k = TAG_W - 1; k >= d; k = k - 1) begin
+          generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-d]);
+          propagate_bits[k] = propagate_bits[k] & propagate_bits[k-d];
+        end
+      end
+      sum_of = half ^ {generate_bits[TAG_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // Sign of (a + b) - (c + d), the pairs in carry-save form, so that a compare
+  // of two charged counters takes a single carry chain
+  function automatic below_of;
+    input [2*TAG_W-1:0] ab;
+    input [2*TAG_W-1:0] cd;
+    reg [2*TAG_W-1:0] row0, row1;
+    reg [TAG_W-1:0] diff;
+    begin
+      row0 = csa_of(ab[0+:TAG_W], ab[TAG_W+:TAG_W], ~cd[0+:TAG_W]);
+      row0[TAG_W] = 1'b1;
+      row1 = csa_of(row0[0+:TAG_W], row0[TAG_W+:TAG_W], ~cd[TAG_W+:TAG_W]);
+      row1[TAG_W] = 1'b1;
+      diff = sum_of(row1[0+:TAG_W], row1[TAG_W+:TAG_W]);
+      below_of = diff[TAG_W-1];
+    end
+  endfunction
+
+  // Order of two charged counters in carry-save form, ties to a
+  function automatic order_le;
+    input [2*TAG_W-1:0] a;
+    input [2*TAG_W-1:0] b;
+    begin
+      order_le = ~below_of(b, a);
     end
   endfunction
 
   // A counter within 16 slots of service of the lowest backlogged counter, at
-  // that one's weight, may take a second grant in a cycle
+  // that one's weight, may take a second grant in a cycle. The charged counter
+  // comes in carry-save form and both differences are formed side by side.
   function automatic near_of;
-    input [TAG_W-1:0] tag;
+    input [2*TAG_W-1:0] charged;
     input [TAG_W-1:0] lowest;
     input [INV_W-1:0] lowest_inverse;
-    reg [TAG_W-1:0] rel;
+    reg [2*TAG_W-1:0] rel;
+    reg [  TAG_W-1:0] diff;
     begin
-      rel = tag - lowest;
-      near_of = rel[TAG_W-1] | (rel < span_of(lowest_inverse));
+      rel = csa_of(charged[0+:TAG_W], charged[TAG_W+:TAG_W], ~lowest);
+      rel[TAG_W] = 1'b1;
+      diff = sum_of(rel[0+:TAG_W], rel[TAG_W+:TAG_W]);
+      near_of = diff[TAG_W-1] | below_of(rel, {{TAG_W{1'b0}}, span_of(lowest_inverse)});
     end
   endfunction
 
@@ -376,6 +517,8 @@ module tbl_tx_arb #(
   reg [INV_W-1:0] port_inv_q[0:3];
   reg [INV_W-1:0] vc_inv_d[0:NVC-1];
   reg [INV_W-1:0] port_inv_d[0:3];
+  reg [3*ODD_W-1:0] vc_odd_q[0:NVC-1];
+  reg [3*ODD_W-1:0] port_odd_q[0:3];
   integer iw;
   always @(*) begin
     for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_d[iw] = INVERSE[INV_W*vc_weight_q[8*iw+:8]+:INV_W];
@@ -391,6 +534,8 @@ module tbl_tx_arb #(
       port_weight_q <= {4{8'd1}};
       for (iw = 0; iw < NVC; iw = iw + 1) vc_inv_q[iw] <= INVERSE_ONE;
       for (iw = 0; iw < 4; iw = iw + 1) port_inv_q[iw] <= INVERSE_ONE;
+      for (iw = 0; iw < NVC; iw = iw + 1) vc_odd_q[iw] <= odd_of(INVERSE_ONE);
+      for (iw = 0; iw < 4; iw = iw + 1) port_odd_q[iw] <= odd_of(INVERSE_ONE);
       vc_renew_q   <= {NVC{1'b0}};
       port_renew_q <= 4'd0;
     end else begin
@@ -398,10 +543,12 @@ module tbl_tx_arb #(
       port_weight_q <= cfg_port_weight;
       for (iw = 0; iw < NVC; iw = iw + 1) begin
         vc_inv_q[iw]   <= vc_inv_d[iw];
+        vc_odd_q[iw]   <= odd_of(vc_inv_d[iw]);
         vc_renew_q[iw] <= vc_inv_d[iw] != vc_inv_q[iw];
       end
       for (iw = 0; iw < 4; iw = iw + 1) begin
         port_inv_q[iw]   <= port_inv_d[iw];
+        port_odd_q[iw]   <= odd_of(port_inv_d[iw]);
         port_renew_q[iw] <= port_inv_d[iw] != port_inv_q[iw];
       end
     end
@@ -532,6 +679,22 @@ module tbl_tx_arb #(
     end
   end
 
+  // Register the charge of each grant on its VC's own bits, so the counters
+  // need no VC decode
+  reg [5*NVC-1:0] vc_charge1_q, vc_charge2_q;
+  integer cv;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc_charge1_q <= {5 * NVC{1'b0}};
+      vc_charge2_q <= {5 * NVC{1'b0}};
+    end else begin
+      for (cv = 0; cv < NVC; cv = cv + 1) begin
+        vc_charge1_q[5*cv+:5] <= (enable && f_vc1[cv]) ? charge1 : 5'd0;
+        vc_charge2_q[5*cv+:5] <= (enable && f_vc2[cv]) ? charge2 : 5'd0;
+      end
+    end
+  end
+
   // Register the grants
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -585,35 +748,36 @@ module tbl_tx_arb #(
   end
 
   // Charge each grant its slots, or a read request its response size, times
-  // the inverse weight of its VC and of its port
+  // the inverse weight of its VC and of its port. The products stay in
+  // carry-save form up to the order compares.
   wire [2:0] gvc1 = gnt_vc_q[2:0];
   wire [2:0] gvc2 = gnt_vc_q[5:3];
-  wire [PROD_W-1:0] vc_prod1 = gnt_charge_q[4:0] * vc_inv_q[gvc1];
-  wire [PROD_W-1:0] vc_prod2 = gnt_charge_q[9:5] * vc_inv_q[gvc2];
 
-  // Multiply per source, by the inverse of its own port, to keep the port decode
-  // off the counter path
-  reg [4:0] port_charge[0:NSRC-1];
+  // Take each source's charge by its own port's inverse, to keep the port
+  // decode off the counter path
+  reg [5:0] port_charge[0:NSRC-1];
   integer gp;
   always @(*) begin
     for (gp = 0; gp < NSRC; gp = gp + 1)
-    port_charge[gp] = pick1_q[gp] ? gnt_charge_q[4:0] : (pick2_q[gp] ? gnt_charge_q[9:5] : 5'd0);
+    port_charge[gp] = {
+      1'b0, pick1_q[gp] ? gnt_charge_q[4:0] : (pick2_q[gp] ? gnt_charge_q[9:5] : 5'd0)
+    };
   end
 
   // VC counters and the service level, the largest counter granted. A VC that
   // runs ahead on second grants raises the level and so lifts the others with
-  // it, which keeps their order rather than holding it at the upper bound. The
-  // order bits are formed from the new counters in the same cycle, so a grant
-  // shows in the order two cycles after it is made. The near bits take the
-  // charged counter before it is held or lifted, which keeps the level compare
-  // off their path.
+  // it, which keeps their order rather than holding it at the upper bound.
+  // The order and near bits are formed from the charged counter before it is
+  // held or lifted, which keeps the level compare off their path. A grant then
+  // shows in the order two cycles after it is made, and a hold or lift one
+  // cycle later.
   reg [TAG_W-1:0] vc_tag_q[0:NVC-1];
   reg [TAG_W-1:0] vc_level_q;
   reg [TAG_W-1:0] vc_tag_d[0:NVC-1];
-  reg [TAG_W-1:0] vc_charged[0:NVC-1];
+  reg [2*TAG_W-1:0] vc_charged[0:NVC-1];
+  reg [2*TAG_W-1:0] vc_first, vc_second, vc_add;
   reg [TAG_W-1:0] vc_level_d;
-  reg [PROD_W-1:0] vc_add;
-  reg [NVC-1:0] vc_lowest;
+  reg [  NVC-1:0] vc_lowest;
   reg [TAG_W-1:0] vc_low_tag;
   reg [INV_W-1:0] vc_low_inv;
   integer tv, tu;
@@ -629,14 +793,14 @@ module tbl_tx_arb #(
         vc_low_inv = vc_low_inv | vc_inv_q[tv];
       end
     end
-    vc_level_d = vc_level_q;
-    if (gnt_valid_q[0] && !tag_le(vc_tag_q[gvc1], vc_level_d)) vc_level_d = vc_tag_q[gvc1];
-    if (gnt_valid_q[1] && !tag_le(vc_tag_q[gvc2], vc_level_d)) vc_level_d = vc_tag_q[gvc2];
+    vc_level_d =
+        level_next_of(vc_level_q, vc_tag_q[gvc1], gnt_valid_q[0], vc_tag_q[gvc2], gnt_valid_q[1]);
     for (tv = 0; tv < NVC; tv = tv + 1) begin
-      vc_add = {PROD_W{1'b0}};
-      if (gnt_valid_q[0] && gvc1 == tv[2:0]) vc_add = vc_add + vc_prod1;
-      if (gnt_valid_q[1] && gvc2 == tv[2:0]) vc_add = vc_add + vc_prod2;
-      vc_charged[tv] = vc_tag_q[tv] + {{(TAG_W - PROD_W) {1'b0}}, vc_add};
+      vc_first = product_of({1'b0, vc_charge1_q[5*tv+:5]}, vc_inv_q[tv], vc_odd_q[tv]);
+      vc_second = product_of({1'b0, vc_charge2_q[5*tv+:5]}, vc_inv_q[tv], vc_odd_q[tv]);
+      vc_add = csa_of(vc_first[0+:TAG_W], vc_first[TAG_W+:TAG_W], vc_second[0+:TAG_W]);
+      vc_add = csa_of(vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W], vc_second[TAG_W+:TAG_W]);
+      vc_charged[tv] = csa_of(vc_tag_q[tv], vc_add[0+:TAG_W], vc_add[TAG_W+:TAG_W]);
       vc_tag_d[tv] =
           tag_next_of(vc_tag_q[tv], vc_level_q, ~vc_backlog_q[tv] | vc_renew_q[tv], vc_add);
     end
@@ -663,24 +827,24 @@ module tbl_tx_arb #(
         vc_near_q[rv] <= ~|vc_backlog_q | near_of(vc_charged[rv], vc_low_tag, vc_low_inv);
         for (ru = 0; ru < NVC; ru = ru + 1) begin
           if (rv == ru) vc_before_q[NVC*rv+ru] <= 1'b0;
-          else if (rv < ru) vc_before_q[NVC*rv+ru] <= tag_le(vc_tag_d[rv], vc_tag_d[ru]);
-          else vc_before_q[NVC*rv+ru] <= ~tag_le(vc_tag_d[ru], vc_tag_d[rv]);
+          else if (rv < ru) vc_before_q[NVC*rv+ru] <= order_le(vc_charged[rv], vc_charged[ru]);
+          else vc_before_q[NVC*rv+ru] <= ~order_le(vc_charged[ru], vc_charged[rv]);
         end
       end
     end
   end
 
   // Port counters of the sources that share a VC, with a service level per VC
-  reg [TAG_W-1:0] port_tag_q  [0:NSRC-1];
-  reg [TAG_W-1:0] port_level_q[ 0:NVC-1];
-  reg [TAG_W-1:0] port_tag_d  [0:NSRC-1];
-  reg [TAG_W-1:0] port_charged[0:NSRC-1];
-  reg [TAG_W-1:0] port_level_d[ 0:NVC-1];
+  reg [  TAG_W-1:0] port_tag_q  [0:NSRC-1];
+  reg [  TAG_W-1:0] port_level_q[ 0:NVC-1];
+  reg [  TAG_W-1:0] port_tag_d  [0:NSRC-1];
+  reg [2*TAG_W-1:0] port_charged[0:NSRC-1];
+  reg [2*TAG_W-1:0] port_add;
+  reg [  TAG_W-1:0] port_level_d[ 0:NVC-1];
   reg [TAG_W-1:0] granted1, granted2;
-  reg [PROD_W-1:0] port_add;
-  reg [  NSRC-1:0] port_lowest;
-  reg [ TAG_W-1:0] port_low_tag[0:NVC-1];
-  reg [ INV_W-1:0] port_low_inv[0:NVC-1];
+  reg [ NSRC-1:0] port_lowest;
+  reg [TAG_W-1:0] port_low_tag[0:NVC-1];
+  reg [INV_W-1:0] port_low_inv[0:NVC-1];
   integer ts, tt;
   always @(*) begin
     for (ts = 0; ts < NVC; ts = ts + 1) begin
@@ -703,16 +867,21 @@ module tbl_tx_arb #(
       if (pick1_q[ts] && !LONE[ts]) granted1 = granted1 | port_tag_q[ts];
       if (pick2_q[ts] && !LONE[ts]) granted2 = granted2 | port_tag_q[ts];
     end
-    for (ts = 0; ts < NVC; ts = ts + 1) begin
-      port_level_d[ts] = port_level_q[ts];
-      if (|(pick1_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted1, port_level_d[ts]))
-        port_level_d[ts] = granted1;
-      if (|(pick2_q & ~LONE & vc_members(ts[2:0])) && !tag_le(granted2, port_level_d[ts]))
-        port_level_d[ts] = granted2;
-    end
+    for (ts = 0; ts < NVC; ts = ts + 1)
+    port_level_d[ts] = level_next_of(
+      port_level_q[ts],
+      granted1,
+      |(pick1_q & ~LONE & vc_members(
+        ts[2:0]
+      )),
+      granted2,
+      |(pick2_q & ~LONE & vc_members(
+        ts[2:0]))
+    );
     for (ts = 0; ts < NSRC; ts = ts + 1) begin
-      port_add = port_charge[ts] * port_inv_q[SRC_PORT[2*ts+:2]];
-      port_charged[ts] = port_tag_q[ts] + {{(TAG_W - PROD_W) {1'b0}}, port_add};
+      port_add =
+          product_of(port_charge[ts], port_inv_q[SRC_PORT[2*ts+:2]], port_odd_q[SRC_PORT[2*ts+:2]]);
+      port_charged[ts] = csa_of(port_tag_q[ts], port_add[0+:TAG_W], port_add[TAG_W+:TAG_W]);
       port_tag_d[ts] = tag_next_of(
         port_tag_q[ts],
         port_level_q[SRC_VC[3*ts+:3]],
@@ -748,8 +917,9 @@ module tbl_tx_arb #(
         );
         for (rt = 0; rt < NSRC; rt = rt + 1) begin
           if (rs == rt || SRC_VC[3*rs+:3] != SRC_VC[3*rt+:3]) port_before_q[NSRC*rs+rt] <= 1'b0;
-          else if (rs < rt) port_before_q[NSRC*rs+rt] <= tag_le(port_tag_d[rs], port_tag_d[rt]);
-          else port_before_q[NSRC*rs+rt] <= ~tag_le(port_tag_d[rt], port_tag_d[rs]);
+          else if (rs < rt)
+            port_before_q[NSRC*rs+rt] <= order_le(port_charged[rs], port_charged[rt]);
+          else port_before_q[NSRC*rs+rt] <= ~order_le(port_charged[rt], port_charged[rs]);
         end
       end
     end
