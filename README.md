@@ -45,7 +45,9 @@ CRC-32 and go-back-N replay. It runs on one clock at 450 MHz.
   one source-queue entry, and every source row carries a header mark per slot.
 - Eight virtual channels (a request and a response VC per traffic class),
   16-slot flits with messages packed at any slot offset, and two-level
-  deficit-weighted arbitration over classes and ports with two grants per cycle.
+  deficit-weighted arbitration over classes and ports with two grants per
+  cycle, ordered by service counters that hold each source's charge divided
+  by its weight.
   The 20 source queues keep their rows in eight single-port RAM banks, and the
   slot aligner fetches up to three granted rows per cycle.
 - A 128 KB receive buffer of per-VC linked lists with 64 reserved slots per VC,
