@@ -1431,11 +1431,11 @@ Step           Measured by        Before       After
 =============  =================  ===========  ===========
 lint           ``make lint``      31           31
 elab           ``make elab``      5            5
-test           ``make test``      17,937       9,816
+test           ``make test``      17,937       6,752
 coverage       ``make coverage``  6            6
 formal         ``make formal``    168          168
 mutants        ``make mutants``   1,278        1,278
-total                             19,425       11,304
+total                             19,425       8,240
 =============  =================  ===========  ===========
 
 The steps other than ``make test`` were not changed. ``make lint``,
@@ -1445,13 +1445,13 @@ before the change, which stands in for both columns. After the change it was
 not timed again.
 
 The figure of ``make test`` after the change is that of one run of
-``.ci/run`` on a clean clone at a load below 1 at its start, with 166 test runs
-(1,394 s of wall time on 8 cores).
+``.ci/run`` on a clean clone at a load of 3.6 at its start, with 180 test runs
+(1,117 s of wall time on 8 cores, while a synthesis and two layouts ran
+beside it).
 
-At the sum of about 11,300 CPU seconds, a 2-core machine needs about
-5,700 s of wall time without scheduling losses, which fits in the two hours.
-The 9,000 CPU seconds that the run should stay within are not met, and the
-run was not timed on 2 cores. The long Verilator tests of the endpoint
+At the sum of about 8,200 CPU seconds, a 2-core machine needs about
+4,100 s of wall time without scheduling losses, which fits in the two hours
+and within the 9,000 CPU seconds. The run was not timed on 2 cores. The long Verilator tests of the endpoint
 testbench (the four ``uc3`` tests at about 410 s each, the five ``uc4`` tests
 at 215 to 240 s and ``class_stall_isolation`` at 434 s) and ``make mutants``
 are what is left.
