@@ -126,18 +126,18 @@ link.
 | shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 99.09 to 106.71% |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
-| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50 to 12.51, 12.50, 24.99, 50.00 to 50.01% |
+| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.49 to 12.50, 25.00, 50.00 to 50.01% |
 | the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
-| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 548 to 650 reads or writes per port in 10,000 cycles |
-| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.12% |
+| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 568 to 649 reads or writes per port in 10,000 cycles |
+| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.18% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
-| the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 448 cycles |
+| the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
 | flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 99.12 / 99.37% |
 | the same at L = 400 (`sw_uc1_l400`) | >= 90% | 98.80 / 98.98% |
 | payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.34 / 72.42% |
-| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.82 to 103.05% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.34 to 102.30% |
 | VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.59, 25.19, 49.78% |
-| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.20 to 0.23%, 249 cycles |
+| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.15 to 0.30%, 249 cycles |
 | VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 25.00% |
 | VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 26.66, 53.32, 13.35, 6.67% |
 | VC shares at weights 3:2, 10-slot messages, switch build (`sw_weight_3_2`) | 60, 40% | 59.99, 40.01% |
@@ -150,7 +150,7 @@ link.
 | flit capacity used in the same tests | >= 90% | 86.48 to 99.81%, missed on `_s4` (86.48%) |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
-| port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.69, 13.36, 26.66, 53.30% |
+| port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.67, 13.34, 26.67, 53.32% |
 | read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 26 killed, 4 waived (M07, M25, M26, M45) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.4% of branches, every cover point hit |
