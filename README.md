@@ -90,17 +90,19 @@ The endpoint testbench runs each test from an initial block of its own. The
 Verilator models are compiled at `-O1`, and the house simulator runs every
 unit test and a set of top-level tests (`doc/verification.rst` lists the
 top-level tests it leaves to Verilator, with the reason). On a clean clone on
-8 cores, `make test` ran 180 test runs in 1,117 s wall and 6,752 s of CPU
-(`.ci/run`), and `make lint` took 27 s. With `make formal` (about 170 s of
-CPU) and `make mutants` (about 1,300 s of CPU, both measured once on 8 cores
-before) the six steps need about 8,200 s of CPU, which gives an estimate of
-about 4,100 s on a 2-core machine against CI's two hours. The 2-core time
+8 cores, `make test` ran 180 test runs in 1,544 s wall and 11,135 s of CPU,
+4,597 s of it building, and `make lint` took 27 s. With `make formal` (about
+170 s of CPU) and `make mutants` (about 1,300 s of CPU, both measured once on
+8 cores before) the six steps need about 12,700 s of CPU, which gives an
+estimate of about 6,400 s on a 2-core machine against CI's two hours. The 2-core time
 has not been measured.
 
 ## Measured results
 
 Every figure below is printed by a test of `make test` (named in brackets), by
-`make synth` or by `make pnr`, on the tree as committed (the layouts of units
+`make synth` or by `make pnr`, on the tree as committed. The top-level tests
+run in Verilator; where a test also runs in the house simulator and the two
+give different figures, both are given (the layouts of units
 whose RTL has not changed since are kept, see `syn/README.rst`). The targets
 are those of the
 requirements. Where two figures are given they are the two directions of the
@@ -111,11 +113,13 @@ link.
 | flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 92.67 / 92.70%, 92.99 / 93.85% |
 | the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 88.71 / 90.43%, 90.00 / 91.59% (the first below 90% before rounding) |
 | the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 87.36 / 87.59%, 86.93 / 87.53% |
-| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 90.26 / 90.05% (87.78 / 90.12% with fixed classes) |
-| flit capacity used, saturated 256 B writes of four ports (`uc4_weights_writes`) | 92.38% |
+| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 87.78 / 90.12% (90.26 / 90.05% with fixed classes) |
+| flit capacity used, saturated 256 B writes of four ports, weights 1:1:2:4 (`uc4_weights_writes`) | none in this test | 92.38% |
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 93.55 / 93.55% |
 | flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 100.0 / 100.0% |
-| read responses of streamed 64 B reads, return link capacity (`review_hbm_merge`) | >= 90% | 89.64% |
+| link capacity of streamed 64 B writes merged at the HBM port, 0->1 (`review_hbm_merge`) | >= 90% | 89.64% |
+| flits with three streamed 64 B writes, 0->1 (`review_hbm_merge`) | >= 95% | 100.0% |
+| return link capacity used by the read responses of the streamed 64 B reads, 1->0 (`review_hbm_merge`) | >= 90% | 92.86% |
 | return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 79.94, 75.56% |
 | the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.74, 45.63, 42.10% |
 | link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 83.07% |
@@ -132,7 +136,7 @@ link.
 | standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.18% |
 | freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 99.12 / 99.37% |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 99.12 / 99.37% in Verilator, 99.06 / 98.95% in the house simulator |
 | the same at L = 400 (`sw_uc1_l400`) | >= 90% | 98.80 / 98.98% |
 | payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.34 / 72.42% |
 | request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.34 to 102.30% |
@@ -147,11 +151,11 @@ link.
 | VC shares at the far side, VC weights 4:8:16:32, L = 100 (`weight_vcs_at_peer_l100`) | 6.67, 13.33, 26.67, 53.33% | 7.17, 14.40, 28.93, 49.51% |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 99.80% |
 | VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on 6 of 7 seeds, missed on `_s4` |
-| flit capacity used in the same tests | >= 90% | 86.48 to 99.81%, missed on `_s4` (86.48%) |
+| flit capacity used in the same tests | >= 90% | 86.48 to 99.81%, missed on `_s4` |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
 | port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.67, 13.34, 26.67, 53.32% |
-| read responses per cycle, one port of 64 B reads, inbound bridge alone (`axi_in`) | 1.5 | 1.49 |
+| read responses per cycle, 64 B reads of one class, inbound bridge alone (`axi_in`) | 1.5 | 1.463 in Verilator, 1.472 in the house simulator |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 26 killed, 4 waived (M07, M25, M26, M45) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.4% of branches, every cover point hit |
 | worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -217.4 ps, -163.4 ps |
@@ -172,102 +176,89 @@ that leaves empty while a message waits to the packer stage that was short
 
 The tests that miss a target they measure, and the new tests that fail, are
 listed in `dv/tests/known_failures.txt` with their reasons, so that CI runs
-them without failing.
+them without failing. Their figures are those of the measured results above.
 
-- Use case 1 misses 90% at L = 300 and 400 (88.71 / 90.43% at L = 300 on
-  seed 1 and 89.32 / 89.26% on seed 2, `uc1_random_l300`, `_s2`; 87.36 /
-  87.59% and 86.93 / 87.53% at L = 400, `uc1_random_l400`, `_s2`; the same
-  traffic misses in `uc5_credit_l400` and `review_replay_sizing`), and with
-  classes that change every three requests at L = 300 (89.85%, 88.45% with
-  fixed classes, `uc1_class_change`). L = 200 meets it (92.67 / 92.70%).
-  `uc1_class_change` and `review_hbm_merge` (streamed 64 B writes, 89.64%)
-  met their targets before the service-counter arbiter and the four-row
-  source stage were built together, and now miss. Not analysed.
+- Use case 1 misses 90% of the flit capacity at L = 300 and 400
+  (`uc1_random_l300`, `_s2`, `uc1_random_l400`, `_s2`; the same traffic in
+  `uc5_credit_l400` and `review_replay_sizing`) and with classes that change
+  every three requests at L = 300 (`uc1_class_change`, where fixed classes
+  meet it); L = 200 meets it. The slot monitor charges the empty
+  slots to the emit, fetch and grant stages. Streamed 64 B writes miss 90% on
+  0->1 (`review_hbm_merge`). `uc1_class_change` and `review_hbm_merge` met
+  their targets before the service-counter arbiter and the four-row source
+  stage were built together. Not analysed.
 - `lossy_sync_corrupt` fails with the service-counter arbiter and the
-  four-row source stage together (each alone passes). At cycle 16,063 the
-  testbench's sum of the credit that instance 0 has reported on VC 1 pool 1
-  passes the slots it freed by about one wrap of the 13-bit sync field, just
-  after the freed count passed 8,192. Every data, order and end-of-test
-  credit-view check passes. Not analysed.
-- Lossy throughput is 76.74 / 73.43% at L = 200 and 60.96 / 59.89% at
-  L = 400 against 85% (`uc2_lossy_l200`, `_l400`), and 74.10 / 72.43% in the
-  switch build (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate
-  bounds it at 82.64% and 70.42%, which the tests print beside it.
-- With one class stalled at HBM at L = 200, three shares are below 95%
-  (lowest 92.18%, `uc3_hbm_stall_l200`). The fair share is taken from two
-  unstalled runs of the same request streams, which must agree within one
-  point and agree within 1.12 to 2.15 points in `uc3_hbm_stall_l200`, `_l400`,
+  four-row source stage together (each alone passes): the testbench's sum of
+  the credit that instance 0 has reported on VC 1 pool 1 passes the slots it
+  freed by about one wrap of the 13-bit sync field, just after the freed
+  count passes 8,192. Every data, order and end-of-test credit-view check
+  passes. Not analysed.
+- Payload carrying new messages on the lossy channel misses 85% at L = 200
+  and 400 (`uc2_lossy_l200`, `_l400`) and in the switch build
+  (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate bounds it below
+  85%; the endpoint tests print the bound beside the figure.
+- With one class stalled at HBM, some shares of the other ports and VCs are
+  below 95% of their fair shares (`uc3_hbm_stall_l200`, `_l400`). The fair
+  share is taken from two unstalled runs of the same request streams, which
+  must agree within one point and do not in `uc3_hbm_stall_l200`, `_l400`,
   `uc3_rready_l200`, `_l400` and `class_stall_isolation`, so all five fail
-  that check although the last four meet every share.
-- Weighted shares at the endpoint's far side: at VC weights 4:8:16:32 with
-  one port on each class, HBM 1 takes 7.17, 14.40, 28.93 and 49.51% of the
-  write data (`weight_vcs_at_peer_l100`; 7.35, 14.48, 28.79, 49.38% at
-  the requester in `weight_ratio_vcs`). The inbound bridge writes 95.5 B a
-  cycle of four classes of saturated 256 B writes against the link's 112.9 B
-  (`axi_in_four_class_writes`), because a header that closes its source's
-  full burst waits for room in the two-burst write data queue and the parser
-  then leaves its VC, so the far side's shared pool runs full and the link
-  waits for VC 3's credit. The reviewed close of full bursts from flops with
-  a four-burst queue met the rate but lowered use case 1, so it is not built.
-  One of the seven random-weight switch tests misses (`sw_share_random_s4`,
-  86.48% of the link and its shares).
-- One class of 128 B or 256 B reads fills 80% and 76% of the return link
-  from four ports (`read_stream_128_four_ports`, `_256_four_ports`), because
-  a response source takes one row per cycle. The second row lane of
-  response sources is drafted and reviewed in `doc/design.rst` but not built.
-  One requesting port cannot fill the return link at all: a 512-bit port
-  takes one R beat a cycle and holds 256 read tags, so `read_stream_64`,
-  `_128` and `_256` fail by design of the test.
-- Four ports of one class that alternate message by message reach 84% of the
+  that check although the last three meet every share.
+- Beside a high-weight VC of one-slot messages the arbiter withholds the
+  second grant of a cycle from the low-weight VCs, so the link runs below 90%
+  while their messages wait (`sw_share_random_s4`). The second grant goes
+  only to a source within 16 slots of service of the lowest backlogged
+  counter at that counter's weight, or while the aligner holds at most one
+  granted row.
+- Weighted VC shares at the endpoint's far side miss at weights 4:8:16:32
+  (`weight_vcs_at_peer_l100`, and at the requester `weight_ratio_vcs`). The
+  inbound bridge writes four classes of saturated 256 B writes below the
+  link's rate (`axi_in_four_class_writes`), because a header that closes its
+  source's full burst waits for room in the two-burst write data queue and
+  the parser then leaves its VC, so the far side's shared pool runs full and
+  the link waits for VC 3's credit.
+- One class of 128 B or 256 B reads from four ports fills less than 90% of
+  the return link (`read_stream_128_four_ports`, `_256_four_ports`), because
+  a response source takes one row per cycle. The second row lane of response
+  sources is drafted and reviewed in `doc/design.rst` but not built. One
+  requesting port cannot fill the return link at all: a 512-bit port takes
+  one R beat a cycle and holds 256 read tags, so `read_stream_64`, `_128`
+  and `_256` fail by design of the test.
+- Four ports of one class that alternate message by message miss 90% of the
   link (`write_four_ports_alternate`).
 - Review cases Q1 (one port of unmerged 64 B reads issues at most 0.5 bursts
-  per cycle, 0.18 once the reads back up in RAM) and Q3 (a read of a class at
-  `CLASS_LIMIT` waits 785 to 2,017 cycles behind writes of its class) are not
-  fixed. Their drafts were reviewed (cases D1 to D3 of the design review) and
-  changed, but not built. Behind a switch several peers can together fill one
-  port's read list (Q6), which `doc/interface.rst` states as a limit.
-- Timing at 450 MHz is missed before layout by 217.4 ps in the endpoint
-  (`make synth`), in the open-burst table (-217.4 ps), the inbound fetch stage
-  (-190.4 ps), the arbiter (-162.5 ps) and the inbound image stage
-  (-86.8 ps); the best endpoint figure measured before was -120.4 ps. The
-  outbound order units, the receive buffer, the source queues, the aligner
-  and the row store now meet the clock. A unit's figure moves by up to about
-  300 ps between runs after changes elsewhere (the open-burst table, whose
-  RTL did not change, was at -25.4 ps in an earlier run). The layout
-  estimate meets the clock with 145 ps to spare. In the switch port the clock
-  is missed by 163.4 ps, in the arbiter (-163.4 ps), the receive buffer
-  (-102.8 ps) and the unpacker (-89.7 ps), and the layout estimate meets it
-  with 45 ps to spare. `syn/README.rst` lists every unit.
+  per cycle, `read_unmerged_one_port`) and Q3 (a read of a class at
+  `CLASS_LIMIT` waits behind writes of its class) are not fixed. Their
+  drafts were reviewed (cases D1 to D3 of the design review) and changed,
+  but not built. Behind a switch several peers can together fill one port's
+  read list (Q6), which `doc/interface.rst` states as a limit.
+- Timing at 450 MHz is missed before layout in both builds (`make synth`;
+  the worst units are named in `syn/README.rst`), though the layout
+  estimate meets it. A unit's figure moves by up to about 300 ps between
+  runs after changes elsewhere.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` does not pass. Every unit of `syn/pnr/units.txt` has been laid
-  out on the design as it ships, and 32 of 38 pass (every net routed, no DRC
-  violation, no negative slack at either corner, and the routed netlist
-  proved equal to its RTL). The inbound response unit (-363.9 ps), the
-  receive buffer's tail-row gather (-382.8 ps) and both row stores (-89.2
-  and -52.1 ps, and -13.4 ps of hold at the fast corner in the endpoint)
-  miss timing, on paths from an input or through a deep clock tree to an
-  output or RAM pin under the port budgets, and both outbound trackers do
-  not finish routing at the pins of their register-file macros. The receive
-  buffer's own logic between its units has no module of its own, so
-  `make pnr` does not lay it out (`syn/README.rst`).
+- `make pnr` does not pass. The inbound response unit, the receive buffer's
+  tail-row gather and both row stores miss timing, on paths from an input or
+  through a deep clock tree to an output or RAM pin under the port budgets,
+  and both outbound trackers do not finish routing at the pins of their
+  register-file macros. The receive buffer's own logic between its units has
+  no module of its own, so `make pnr` does not lay it out (`syn/README.rst`).
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
-  estimate of about 4,100 s there, within CI's two hours.
+  estimate of about 6,400 s there, within CI's two hours by a small margin.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - Four mutants survive and are waived with their reasons, not proved, and the
-  limit of waived mutants was raised from two to four for them. M07, M25 and
-  M26 are reset values of registers read only under a valid or pick bit; M26
-  was proved equal before the arbiter was rebuilt, and the one-step induction
-  of its miter fails on the service-counter arbiter. M45, drawn in place of two
-  rows whose lines are gone, changes which port of a read-response class is
-  tried first; the `axi_in` unit test checks the ports' shares but not the
-  order within a round, so it does not see it.
+  limit of waived mutants was raised from two to four for them, against the
+  requirements' two. M07, M25 and M26 are reset values of registers read
+  only under a valid or pick bit; the one-step induction of M26's miter
+  fails on the service-counter arbiter. M45 changes which port of a
+  read-response class is tried first; the `axi_in` unit test checks the
+  ports' shares but not the order within a round, so it does not see it.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
