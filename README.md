@@ -113,6 +113,7 @@ link.
 | flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 92.67 / 92.70%, 92.99 / 93.85% |
 | the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 88.71 / 90.43%, 90.00 / 91.59% (the first below 90% before rounding) |
 | the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 87.36 / 87.59%, 86.93 / 87.53% |
+| the same traffic at L = 400 in the credit and replay-sizing tests (`uc5_credit_l400`, `review_replay_sizing`) | >= 90% | 87.36 / 87.59%, 88.74 / 85.74% |
 | the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 87.78 / 90.12% (90.26 / 90.05% with fixed classes) |
 | flit capacity used, saturated 256 B writes of four ports, weights 1:1:2:4 (`uc4_weights_writes`) | none in this test | 92.38% |
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 93.55 / 93.55% |
@@ -122,12 +123,14 @@ link.
 | return link capacity used by the read responses of the streamed 64 B reads, 1->0 (`review_hbm_merge`) | >= 90% | 92.86% |
 | return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 79.94, 75.56% |
 | the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.74, 45.63, 42.10% |
+| the same, one port of unmerged 64 B reads (`read_unmerged_one_port`) | >= 90% | 18.67% |
 | link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 83.07% |
 | payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 78.55 / 72.89% (go-back-N ceiling 82.64%) |
 | the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 61.72 / 58.33% (ceiling 70.42%) |
 | shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 97.43 to 103.72%, 98.97 to 101.09% |
 | shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 92.05 to 101.05%, 95.34 to 99.57% |
 | shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 99.09 to 106.71% |
+| agreement of the two unstalled runs that set the fair share (`uc3_hbm_stall_l200`, `_l400`, `uc3_rready_l200`, `_l400`, `class_stall_isolation`) | within 1 point | 2.15, 1.86, 2.53, 1.35, 2.26 points |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
 | port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.49 to 12.50, 25.00, 50.00 to 50.01% |
@@ -149,6 +152,8 @@ link.
 | the same after a weight change to 1, 1, 1, 1, 128, 128, 128, 128 under traffic (`sw_weight_change`) | 0.194% each, 24.81% each | 0.191 to 0.194%, 24.81% |
 | VC 4's share of the charge beside one-slot read requests on VC 0 charged their response size, switch build (`sw_read_charge_s1`, `_s3`) | half of the charge or all its stream gives | 1.000 messages a cycle, all its stream gives |
 | VC shares at the far side, VC weights 4:8:16:32, L = 100 (`weight_vcs_at_peer_l100`) | 6.67, 13.33, 26.67, 53.33% | 7.17, 14.40, 28.93, 49.51% |
+| the same at the requester, L = 20 (`weight_ratio_vcs`) | 6.67, 13.33, 26.67, 53.33% | 7.39, 14.51, 28.70, 49.39% |
+| write data per cycle at HBM, four classes of saturated 256 B writes, inbound bridge alone (`axi_in_four_class_writes`) | the link's 112.9 B | 95.5 B |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 99.80% |
 | VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on 6 of 7 seeds, missed on `_s4` |
 | flit capacity used in the same tests | >= 90% | 86.48 to 99.81%, missed on `_s4` |
