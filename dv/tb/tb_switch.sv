@@ -1352,6 +1352,7 @@ module tb_switch;
 
   `include "dv/tb/tbl_tb_sw_fault_tests.svh"
   `include "dv/tb/tbl_tb_sw_share_tests.svh"
+  `include "dv/tb/tbl_tb_sw_fill_tests.svh"
 
   initial begin
     rst_n[0] = 1'b1;
@@ -1389,6 +1390,10 @@ module tb_switch;
       end
       "sw_uc5": window = 8000;
       "sw_share_random": watchdog = 140000;
+      "sw_fill_short_w62_l400", "sw_fill_short_w62_l100": begin
+        window   = 30000;
+        watchdog = 80000;
+      end
       "sw_reset_alone": msgs = 200;
       "sw_reset_midtraffic": msgs = 300;
       "sw_reset_first_cycle": msgs = 200;
@@ -1444,6 +1449,8 @@ module tb_switch;
   `TBL_TEST("sw_restart_flush", test_restart_flush(16))
   `TBL_TEST("sw_cap_lowered", test_cap_lowered())
   `TBL_TEST("sw_share_random", test_share_random())
+  `TBL_TEST("sw_fill_short_w62_l400", test_fill_short_w62_l400())
+  `TBL_TEST("sw_fill_short_w62_l100", test_fill_short_w62_l100())
   `TBL_TEST_UNKNOWN
 
 endmodule
