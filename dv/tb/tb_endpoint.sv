@@ -2139,6 +2139,7 @@ module tb_endpoint;
   `include "dv/tb/tbl_tb_iso_tests.svh"
   `include "dv/tb/tbl_tb_bridge_tests.svh"
   `include "dv/tb/tbl_tb_ep_fault_tests.svh"
+  `include "dv/tb/tbl_tb_ep_class_tests.svh"
 
   initial begin
     int value;
@@ -2203,7 +2204,7 @@ module tb_endpoint;
       "init_ack_first_seen": txns = 150;
       "first_data_flit_lost": txns = 150;
       "reserved_pool_two_ports": txns = 60;
-      default: if (!iso_setup() && !bridge_setup()) void'(fault_setup());
+      default: if (!iso_setup() && !bridge_setup() && !fault_setup()) void'(class_setup());
     endcase
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -2274,6 +2275,8 @@ module tb_endpoint;
   `TBL_TEST("restart_under_responses", test_fault_restart(8, txns))
   `TBL_TEST("class_limit_lowered", test_fault_class_limit())
   `TBL_TEST("weight_rewrite_traffic", test_fault_weight_rewrite(txns, 600))
+  `TBL_TEST("four_class_writes", test_class_writes(1'b0, 32'h0101_0101))
+  `TBL_TEST("four_class_writes_weighted", test_class_writes(1'b1, 32'h2010_0804))
   `TBL_TEST_UNKNOWN
 
 endmodule

@@ -130,6 +130,9 @@ module tbl_tb_axi_master #(
   // Set by a test to keep random requests off one class, moving each ID to a class of its own
   int avoid_class = -1;
 
+  // Set by a test: requests held in each address queue, and four W beats for each
+  int queue_depth = 4;
+
   // Set by a test so that a seed gives the same requests whatever the timing. The ready draws
   // then come from a generator of their own, and a line search always makes its four draws.
   bit steady_stream = 1'b0;
@@ -271,8 +274,9 @@ module tbl_tb_axi_master #(
 
   // Generate at most one request per cycle
   always @(posedge clk) begin
-    if (mcfg[M].go && mstat[M].generated < mcfg[M].target && aw_q.size() < 4 &&
-        ar_q.size() < 4 && w_q.size() < 16 && outstanding[M] < mcfg[M].max_outstanding) begin
+    if (mcfg[M].go && mstat[M].generated < mcfg[M].target && aw_q.size() < queue_depth &&
+        ar_q.size() < queue_depth && w_q.size() < 4 * queue_depth &&
+        outstanding[M] < mcfg[M].max_outstanding) begin
       case (mcfg[M].mode)
         MODE_RANDOM: gen_random(1'b0);
         MODE_SAME_ID: gen_random(1'b1);
