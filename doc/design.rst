@@ -725,6 +725,19 @@ stays open until its source's next header or the timer closes it. At most one
 burst is closed and one opened per cycle, and a header that needs a second one
 waits for the next cycle.
 
+The timer gives way to the headers. It closes an idle write burst only while the
+write data queue and the close stage are empty, so a header that closes a burst
+in the next cycle still finds room. A header close needs room for one burst, and
+two closes in consecutive cycles would otherwise stall the second header, which
+makes the parser leave its VC. While the headers themselves wait for write data
+room, HBM is the limit and the stall costs nothing, so a write burst idle for 31
+cycles then needs room for one burst only. After 255 idle cycles room for one
+burst is enough in any case. An idle read burst is closed whenever the issue
+queue has room for it. A header of a source without a burst takes a free place,
+else the place of a burst idle for 16 cycles or more, else the next place in
+turn. The idle limits are kept as flags beside the counts, so the timer and the
+choice of place read flops only.
+
 Each write burst reserves its transaction index at its opening, and the
 reservation counts against its class at once. A read burst reserves nothing
 until the read queues issue it. A class may hold at most 192 of the 256
@@ -944,6 +957,13 @@ one class, with weights 1:1:2:4 in their headers, get 12.50, 12.50, 25.01 and
 waits in the receive buffer meanwhile, so the request VCs keep draining with
 about 900 reads queued.
 
+Four classes of saturated 256-byte writes, one port each, sent in the order in
+which the sender's arbiter interleaves them, are written to HBM at the link's
+rate of 112.9 B per cycle, both with the VC weights at reset and with 4:8:16:32
+(``axi_in_four_class_writes``). The parser then never waits for write data
+room, and the slots waiting in the receive buffer stay within the reserved slots
+of the request VCs.
+
 Proposed change
 ~~~~~~~~~~~~~~~
 
@@ -963,19 +983,6 @@ of the source's next block then only opens a burst and never waits for queue
 room. To keep the parser going while full bursts wait for room, the write data
 queue holds four bursts instead of two. The figure to reach is 90% of line rate
 in the same test.
-
-The same waits hold four classes of 256-byte writes at 95.5 B per cycle against
-the link's 112.9 B (``axi_in_four_class_writes``), because the parser leaves
-its VC when a header waits. Built through the idle count (set to the close
-value in the cycle after a burst fills), the change brought them to the link's
-rate at the endpoint (112.7 B per cycle and no slot waiting for credit in
-``weight_ratio_vcs``), but random 64 to 256-byte traffic at L = 200 fell to
-90.77 and 89.49% of the flit capacity (``uc1_random_l200``, ``_s2``), because
-a timer close takes the cycle's one close ahead of the headers. The four-burst
-queue alone met the unit case but left 0.27% of the slots waiting for credit
-in ``weight_ratio_vcs``, and in ``axi_in`` on the house simulator four classes
-in runs of three fell to 3.50 writes per burst against the 3.5 checked. Neither
-form is built.
 
 Storage
 -------

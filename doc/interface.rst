@@ -578,8 +578,12 @@ full writes with full writes. Partial writes are never merged. Up to four
 bursts of different sources are open at a time. A burst is closed when the next
 request of its source cannot join it, when its place is taken by a fifth
 source, or when no request has joined it for 16 cycles, so a lone request is
-issued within 16 cycles of its arrival. The response is split back into one
-message per request. Responses return on the response VC of the request's class
+issued within 16 cycles of its arrival. While other writes keep the HBM write
+data queue busy, an idle write burst waits for the queue to empty. It waits at
+most 31 cycles while other requests wait for room in that queue (when HBM takes
+W beats more slowly than the link brings them), at most 255 cycles otherwise,
+and then for room for one burst. The response is split back into one message
+per request. Responses return on the response VC of the request's class
 with the responder's ``DIE_ID`` as source die. The write responses of one
 burst are sent together, up to eight in one row of the response source, and
 leave on the link as one-slot messages like any other.

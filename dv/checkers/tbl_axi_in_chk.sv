@@ -44,6 +44,12 @@ module tbl_axi_in_chk (
     input logic m_axi_rlast,
     input logic [3:0] iq_cnt,
     input logic bq_valid,
+    input logic bq_read,
+    input logic [1:0] dq_cnt,
+    input logic tc_valid,
+    input logic tc_write,
+    input logic [7:0] tc_idle,
+    input logic data_wait,
     input logic [8:0] fl_cnt,
     input logic [8:0] fl_resv,
     input logic dw_valid,
@@ -338,6 +344,26 @@ module tbl_axi_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n) bq_valid |-> iq_cnt < 4'd4)
   else $error("closed burst arrived at a full issue queue");
 
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_valid && !bq_read |-> dq_cnt < 2'd2)
+  else $error("closed write burst arrived at a full write data queue");
+
+  // An idle write is closed with room for one burst only after its wait
+  function automatic bit idle_ok(input logic [1:0] queued, input logic pending,
+                                 input logic [7:0] idle, input logic wait_data);
+    if (queued == 2'd0 && !pending) return 1'b1;
+    if (int'(queued) + int'(pending) > 1) return 1'b0;
+    return (idle >= 8'd31 && wait_data) || idle == 8'd255;
+  endfunction
+
+  wire write_pending = bq_valid && !bq_read;
+
+  a_idle_close :
+  assert property (@(posedge clk) disable iff (!rst_n || lc_flush) tc_valid && tc_write |-> idle_ok(
+      dq_cnt, write_pending, tc_idle, data_wait
+  ))
+  else $error("idle write closed after %0d cycles with %0d bursts queued", tc_idle, dq_cnt);
+
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n) fl_cnt <= 9'd256 && fl_resv <= fl_cnt)
   else $error("free index list: %0d free, %0d reserved", fl_cnt, fl_resv);
@@ -394,6 +420,8 @@ module tbl_axi_in_chk (
   longint unsigned cover_merged = 0;
   longint unsigned cover_at_limit = 0;
   longint unsigned cover_staging_full = 0;
+  longint unsigned cover_idle_close = 0;
+  longint unsigned cover_late_close = 0;
   logic [3:0] at_limit, at_limit_q;
   logic [3:0] staging_full, staging_full_q;
 
@@ -412,6 +440,9 @@ module tbl_axi_in_chk (
       at_limit_q <= at_limit;
       staging_full_q <= staging_full;
       if (close_valid && close_nmsg > 5'd1) cover_merged <= cover_merged + 1;
+      if (tc_valid && tc_write && !lc_flush) cover_idle_close <= cover_idle_close + 1;
+      if (tc_valid && tc_write && !lc_flush && (dq_cnt != 2'd0 || write_pending))
+        cover_late_close <= cover_late_close + 1;
       cover_at_limit <= cover_at_limit + 64'($countones(at_limit & ~at_limit_q));
       cover_staging_full <= cover_staging_full + 64'($countones(staging_full & ~staging_full_q));
     end
@@ -423,6 +454,13 @@ module tbl_axi_in_chk (
         cover_merged,
         cover_at_limit,
         cover_staging_full
+    );
+
+  final
+    $display(
+        "COVER %m: %0d idle write closes, %0d of them with room for one burst only",
+        cover_idle_close,
+        cover_late_close
     );
 
 endmodule
@@ -471,6 +509,12 @@ bind tbl_axi_in tbl_axi_in_chk u_chk (
     .m_axi_rlast(m_axi_rlast),
     .iq_cnt({1'b0, u_issue.iq_cnt_q}),
     .bq_valid(bq_valid),
+    .bq_read(bq_read),
+    .dq_cnt(u_issue.dq_cnt_q),
+    .tc_valid(u_req.tc_valid),
+    .tc_write(!u_req.u_open.bu_read_q[u_req.tc_slot]),
+    .tc_idle(u_req.u_open.bu_idle_q[u_req.tc_slot]),
+    .data_wait(u_req.pr_wait_data_q),
     .fl_cnt(u_txn.fl_cnt_q),
     .fl_resv(u_txn.fl_resv_q),
     .dw_valid(dw_valid),

@@ -20,6 +20,8 @@ module tbl_axi_in_open (
     input wire [1:0] busy_slot,
     input wire room_rd,
     input wire room_wr,
+    input wire room_wr_two,
+    input wire data_wait,
     input wire op_valid,
     input wire [1:0] op_slot,
     input wire [1:0] op_class,
@@ -69,6 +71,8 @@ module tbl_axi_in_open (
   localparam integer MAX_MSGS = 16;
   localparam integer NSLOT = 4;
   localparam integer IDLE_CLOSE = TBL_IN_MERGE_WAIT;
+  localparam integer IDLE_WAIT = 2 * TBL_IN_MERGE_WAIT - 1;
+  localparam integer IDLE_LATE = 255;
 
   // Hold up to four open bursts, each of its own source port and class
   reg [NSLOT-1:0] bu_open_q;
@@ -83,7 +87,10 @@ module tbl_axi_in_open (
   reg [4:0] bu_end_q[0:NSLOT-1];
   reg [4:0] bu_nmsg_q[0:NSLOT-1];
   reg [MSG_W*MAX_MSGS-1:0] bu_msgs_q[0:NSLOT-1];
-  reg [4:0] bu_idle_q[0:NSLOT-1];
+  reg [7:0] bu_idle_q[0:NSLOT-1];
+  reg [NSLOT-1:0] bu_stale_q;
+  reg [NSLOT-1:0] bu_wait_q;
+  reg [NSLOT-1:0] bu_late_q;
   reg [1:0] vi_ptr_q;
 
   genvar g;
@@ -102,11 +109,15 @@ module tbl_axi_in_open (
   assign bs_read = bu_read_q;
   assign bs_partial = bu_partial_q;
 
-  // Open a new source's burst in a free slot, or else in the next slot in turn
+  // Open a new source's burst in a free slot, or else in the slot of an idle burst, or else
+  // in the next slot in turn
   reg [1:0] vi_slot;
   integer vs;
   always @* begin
     vi_slot = vi_ptr_q;
+    for (vs = NSLOT - 1; vs >= 0; vs = vs - 1) begin
+      if (bu_stale_q[vs]) vi_slot = vs[1:0];
+    end
     for (vs = NSLOT - 1; vs >= 0; vs = vs - 1) begin
       if (!bu_open_q[vs]) vi_slot = vs[1:0];
     end
@@ -116,15 +127,20 @@ module tbl_axi_in_open (
 
   // Close an idle burst from flops alone, ahead of the headers. A header of its slot may
   // open a new burst in the same cycle, and the message in progress keeps its burst open.
+  // An idle write waits for room for itself and one more burst, so a header that closes
+  // in the next cycle is not held behind it. Room for one will do after IDLE_WAIT cycles
+  // while the headers wait for write data room anyway, and after IDLE_LATE cycles always.
   reg tc_any;
   reg [1:0] tc_pick;
+  reg tc_room;
   integer t;
   always @* begin
     tc_any  = 1'b0;
     tc_pick = 2'd0;
     for (t = NSLOT - 1; t >= 0; t = t - 1) begin
-      if (bu_open_q[t] && (bu_idle_q[t] == IDLE_CLOSE[4:0]) &&
-          !(busy_valid && (busy_slot == t[1:0])) && (bu_read_q[t] ? room_rd : room_wr)) begin
+      tc_room = bu_read_q[t] ? room_rd :
+          (room_wr_two || (room_wr && ((bu_wait_q[t] && data_wait) || bu_late_q[t])));
+      if (bu_open_q[t] && bu_stale_q[t] && !(busy_valid && (busy_slot == t[1:0])) && tc_room) begin
         tc_any  = 1'b1;
         tc_pick = t[1:0];
       end
@@ -177,23 +193,27 @@ module tbl_axi_in_open (
   end
 
   // Count idle cycles ahead of the headers
-  reg [4:0] id_next[0:NSLOT-1];
+  reg [7:0] id_next[0:NSLOT-1];
   integer i;
   always @* begin
     for (i = 0; i < NSLOT; i = i + 1) begin
-      if (!bu_open_q[i]) id_next[i] = 5'd0;
-      else if (bu_idle_q[i] != IDLE_CLOSE[4:0]) id_next[i] = bu_idle_q[i] + 5'd1;
+      if (!bu_open_q[i]) id_next[i] = 8'd0;
+      else if (bu_idle_q[i] != IDLE_LATE[7:0]) id_next[i] = bu_idle_q[i] + 8'd1;
       else id_next[i] = bu_idle_q[i];
     end
   end
 
-  // Update the open bits, idle counts and the turn of the next slot
+  // Update the open bits, idle counts and the turn of the next slot. The idle limits are kept
+  // as flags beside the counts, so the timer and the victim read flops only.
   integer w;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bu_open_q <= {NSLOT{1'b0}};
       vi_ptr_q  <= 2'd0;
-      for (w = 0; w < NSLOT; w = w + 1) bu_idle_q[w] <= 5'd0;
+      for (w = 0; w < NSLOT; w = w + 1) bu_idle_q[w] <= 8'd0;
+      bu_stale_q <= {NSLOT{1'b0}};
+      bu_wait_q  <= {NSLOT{1'b0}};
+      bu_late_q  <= {NSLOT{1'b0}};
     end else if (lc_flush) begin
       bu_open_q <= {NSLOT{1'b0}};
     end else begin
@@ -202,9 +222,17 @@ module tbl_axi_in_open (
         if (op_valid && (op_slot == w[1:0])) bu_open_q[w] <= 1'b1;
         else if (cl_valid && (cl_slot == w[1:0])) bu_open_q[w] <= 1'b0;
         if ((op_valid && (op_slot == w[1:0])) || (ap1_valid && (ap1_slot == w[1:0])) ||
-            (ap2_valid && (ap2_slot == w[1:0])))
-          bu_idle_q[w] <= 5'd0;
-        else bu_idle_q[w] <= id_next[w];
+            (ap2_valid && (ap2_slot == w[1:0]))) begin
+          bu_idle_q[w]  <= 8'd0;
+          bu_stale_q[w] <= 1'b0;
+          bu_wait_q[w]  <= 1'b0;
+          bu_late_q[w]  <= 1'b0;
+        end else begin
+          bu_idle_q[w]  <= id_next[w];
+          bu_stale_q[w] <= (id_next[w] >= IDLE_CLOSE[7:0]);
+          bu_wait_q[w]  <= (id_next[w] >= IDLE_WAIT[7:0]);
+          bu_late_q[w]  <= (id_next[w] == IDLE_LATE[7:0]);
+        end
       end
     end
   end

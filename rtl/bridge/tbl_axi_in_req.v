@@ -99,6 +99,7 @@ module tbl_axi_in_req #(
   reg [3:0] pr_turn_q;
   reg [1:0] pr_slot_q;
   reg pr_stall_q;
+  reg pr_wait_data_q;
 
   // See the open bursts
   wire [NSLOT-1:0] bs_open;
@@ -240,6 +241,7 @@ module tbl_axi_in_req #(
   // Check queue room behind a pending close
   wire pa_bq_rd = (bq_free > {2'd0, bq_pend});
   wire pa_bq_wr = pa_bq_rd && (bq_free_data > {1'b0, bq_pend && !bq_pend_read});
+  wire pa_bq_wr_two = pa_bq_rd && ({1'b0, bq_free_data} > {2'd0, bq_pend && !bq_pend_read} + 3'd1);
 
   // Decide the takes for every slot the first header may sit in, and select those of the
   // first header's slot
@@ -534,11 +536,13 @@ module tbl_axi_in_req #(
       pr_slot_q <= 2'd0;
       pr_turn_q <= 4'd0;
       pr_stall_q <= 1'b0;
+      pr_wait_data_q <= 1'b0;
     end else if (lc_flush) begin
       pr_rem_q <= 5'd0;
       pr_strb_left_q <= 2'd0;
       pr_turn_q <= 4'd0;
       pr_stall_q <= 1'b0;
+      pr_wait_data_q <= 1'b0;
     end else begin
       pr_rem_q <= pa_rem;
       pr_strb_left_q <= pa_strb_left;
@@ -554,6 +558,7 @@ module tbl_axi_in_req #(
 
       // Yield a stalled VC at once
       pr_stall_q <= pr_run && !pa_used;
+      pr_wait_data_q <= pr_run && !pa_used && !pa_bq_wr;
 
       // Count turn cycles
       if (pr_move) begin
@@ -614,6 +619,8 @@ module tbl_axi_in_req #(
       .busy_slot  (pr_slot_q),
       .room_rd    (pa_bq_rd),
       .room_wr    (pa_bq_wr),
+      .room_wr_two(pa_bq_wr_two),
+      .data_wait  (pr_wait_data_q),
       .op_valid   (pa_open_any && !lc_flush),
       .op_slot    (pa_os),
       .op_class   (pr_vc_q),

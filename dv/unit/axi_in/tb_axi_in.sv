@@ -1274,11 +1274,10 @@ module tb_axi_in;
   endfunction
 
   // Saturate the link with aligned 256 B full writes, port p on class p, in the order that
-  // deficit round robin over VC weights 4:8:16:32 sends them, with HBM always ready. The
+  // deficit round robin over the given VC weights sends them, with HBM always ready. The
   // bridge must take them at the rate the link brings them, so the slots waiting in the
   // receive buffer may not grow beyond the reserved slots of the request VCs.
-  task automatic four_class_writes();
-    int weight[4];
+  task automatic four_class_pass(input int weight[4]);
     int deficit[4];
     int next_blk[4];
     int ptr;
@@ -1288,14 +1287,14 @@ module tb_axi_in;
     bit starved;
     real rate;
     longint total;
-    $display("tb_axi_in: four classes of 256 B writes at line rate");
+    $display("tb_axi_in: four classes of 256 B writes at line rate, VC weights %0d:%0d:%0d:%0d",
+             weight[0], weight[1], weight[2], weight[3]);
     req_ready_pct = 100;
     hbm_ready_pct = 100;
     src_ready_pct = '{100, 100, 100, 100};
     hbm_lat_min = 1;
     hbm_lat_max = 20;
     link_half_slots = 15;
-    weight = '{4, 8, 16, 32};
     deficit = '{0, 0, 0, 0};
     next_blk = '{0, 0, 0, 0};
     ptr = 0;
@@ -1350,6 +1349,9 @@ module tb_axi_in;
     for (int c = 0; c < 4; c++) total += class_bytes[c];
     $display("tb_axi_in:   %0.1f B of write data per cycle at HBM, %0.2f%% of the link's %0.1f",
              rate, 100.0 * rate / WIDE_DATA_RATE, WIDE_DATA_RATE);
+    $display(
+        "FIGURE four_class_writes, VC weights %0d:%0d:%0d:%0d: %0.1f B per cycle at HBM, link %0.1f",
+        weight[0], weight[1], weight[2], weight[3], rate, WIDE_DATA_RATE);
     for (int c = 0; c < 4; c++) begin
       $display("tb_axi_in:   class %0d: %0.2f%% of the write data", c,
                (total > 0) ? 100.0 * real'(class_bytes[c]) / real'(total) : 0.0);
@@ -1377,6 +1379,96 @@ module tb_axi_in;
     req_ready_pct = 90;
     hbm_ready_pct = 80;
     src_ready_pct = '{90, 90, 90, 90};
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Idle write beside a stream that keeps the write data queue busy
+  // ---------------------------------------------------------------------------
+
+  // Cycles an idle write burst waits for an empty write data queue before room for one
+  // burst will do, while the headers wait for write data room
+  localparam int IDLE_WAIT = 31;
+  // Parser turn of a VC while others have rows
+  localparam int PARSER_TURN = 16;
+  // Bound from the lone write's arrival to its address: the idle wait, a turn of each
+  // other VC, and 64 cycles for the slots queued on the link and the bursts ahead of it
+  localparam int LONE_BOUND = IDLE_WAIT + 3 * PARSER_TURN + 64;
+  localparam int LONE_STREAM = 4000;
+
+  bit lone_on = 1'b0;
+  bit [47:0] lone_addr = '0;
+  longint lone_aw_at = -1;
+  always @(posedge clk) begin
+    if (lone_on && m_axi_awvalid && m_axi_awready && (m_axi_awaddr == lone_addr) &&
+        (lone_aw_at < 0))
+      lone_aw_at = cycle;
+  end
+
+  // Stream 256 B writes of ports 0 to 2 on classes 0 to 2 while HBM takes W beats on 80% of
+  // the cycles, slower than the link brings them, so the write data queue never empties.
+  // One 64 B write of port 3 on class 3 must still be issued within the idle-wait bound.
+  task automatic idle_write_beside_stream();
+    int next_blk;
+    int vc;
+    longint sent_at;
+    bit [47:0] a;
+    $display("tb_axi_in: one idle write beside a stream that keeps the write data queue busy");
+    req_ready_pct = 100;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{100, 100, 100, 100};
+    hbm_lat_min = 1;
+    hbm_lat_max = 20;
+    link_half_slots = 15;
+    next_blk = 0;
+    vc = 0;
+    sent_at = -1;
+    lone_aw_at = -1;
+    lone_addr = region(1'b0, 2'd3, 2'd3) | 48'h8000;
+    lone_on = 1'b1;
+
+    for (int t = 0; t < LONE_STREAM; t++) begin
+      // Keep the link busy with the stream
+      while (link_q.size() < 64) begin
+        a = region(1'b0, 2'(vc), 2'(vc));
+        a[19:8] = 12'(next_blk);
+        send_msg(1'b0, 2'(vc), 2'(vc), a, 16, 1'b0, 1'b0);
+        vc = (vc + 1) % 3;
+        if (vc == 0) next_blk++;
+      end
+
+      // Send the lone write once the stream has filled the queue
+      if (t == 500) begin
+        send_msg(1'b0, 2'd3, 2'd3, lone_addr, 4, 1'b0, 1'b0);
+        sent_at = cycle;
+      end
+      @(posedge clk);
+    end
+    lone_on = 1'b0;
+
+    $display("tb_axi_in:   lone write issued %0d cycles after it was sent, bound %0d",
+             (lone_aw_at < 0) ? -1 : lone_aw_at - sent_at, LONE_BOUND);
+    check(lone_aw_at >= 0, "idle write beside a stream: not issued while the stream ran");
+    check(lone_aw_at < 0 || lone_aw_at - sent_at <= LONE_BOUND, $sformatf(
+          "idle write beside a stream: issued %0d cycles after it was sent, over %0d",
+          lone_aw_at - sent_at,
+          LONE_BOUND
+          ));
+
+    drain("idle write beside a stream", 200000);
+    check_memory("idle write beside a stream");
+    hbm_lat_min = 4;
+    hbm_lat_max = 40;
+    link_half_slots = 16;
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+    src_ready_pct = '{90, 90, 90, 90};
+  endtask
+
+  // Run the stream with the VC weights at reset and with weights 4:8:16:32, then the idle write
+  task automatic four_class_writes();
+    four_class_pass('{1, 1, 1, 1});
+    four_class_pass('{4, 8, 16, 32});
+    idle_write_beside_stream();
   endtask
 
   // ---------------------------------------------------------------------------
