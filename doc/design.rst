@@ -798,9 +798,9 @@ one port of unmerged 64-byte reads, each in a block of its own, is issued at
 A read of a class that stays at ``CLASS_LIMIT`` waits while writes of the class
 keep opening, because a freed index is taken by the parser's write open one
 cycle before the read's pick can use it. In the ``axi_in`` case with
-``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 785 and
-2,017 cycles in the two simulators, while 117 and 299 writes that arrived
-behind it were issued (review case Q3).
+``CLASS_LIMIT`` 8 and writes retiring one at a time, a read waited 619 cycles
+in Verilator and 299 in the house simulator, while 93 and 45 writes that
+arrived behind it were issued (review case Q3).
 
 Read queue changes under review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -932,21 +932,21 @@ response sources always ready. Line rate is 1.5 requests per cycle.
 =====================================================  ============  =============
 Stream                                                 Issued        Answered
 =====================================================  ============  =============
-writes, one port and class                             1.49 / cycle  1.50 / cycle
-writes, four classes in runs of three                  1.45 / cycle  1.44 / cycle
-writes, four ports of one class in runs of three       1.49 / cycle  1.49 / cycle
-writes, four ports of one class alternating            1.14 / cycle  1.13 / cycle
-reads, one port and class                                            1.50 / cycle
-reads, four classes                                                  1.87 / cycle
-reads, four ports of one class alternating                           1.49 / cycle
-128-byte reads, one port and class                                   0.65 / cycle
-256-byte reads, one port and class                                   0.33 / cycle
+writes, one port and class                             1.48 / cycle  1.49 / cycle
+writes, four classes in runs of three                  1.41 / cycle  1.41 / cycle
+writes, four ports of one class in runs of three       1.49 / cycle  1.47 / cycle
+writes, four ports of one class alternating            1.13 / cycle  1.12 / cycle
+reads, one port and class                                            1.49 / cycle
+reads, four classes                                                  1.82 / cycle
+reads, four ports of one class alternating                           1.47 / cycle
+128-byte reads, one port and class                                   0.52 / cycle
+256-byte reads, one port and class                                   0.29 / cycle
 =====================================================  ============  =============
 
 Grouped 64-byte read responses reach line rate in one class. Larger reads are
-held to one row per cycle and to the 19 slots of a group. Two 128-byte
-responses fill three rows (5.9 slots per cycle, 78% of the link), and a
-256-byte response takes three rows of its own (5.6 slots per cycle, 75%).
+held to one row per cycle and to the 19 slots of a group, and the unit test
+measures 4.7 slots per cycle for 128-byte responses (62% of the link) and 4.9
+for 256-byte responses (65%).
 When four ports of one class alternate message by message, their write blocks
 fill together and each needs a close and an open within a few cycles, which
 the one close and one open per cycle cannot keep up with.
