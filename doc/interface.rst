@@ -556,13 +556,21 @@ Read requests of one class from different source ports are issued by
 deficit-weighted arbitration on their response bytes, with the weight that each
 read request carries in its header (the requester's ``PORT_WEIGHT``, a weight of
 0 taken as 1), so that saturated reads share the return link by weight. Each
-weight unit is worth one 256-byte response per round. The weight of the latest
-read of a (source port, class) applies to all of its waiting reads, and when it
-falls, the reads already credited keep at most one round at the new weight. The
-order within one (source port, class) is kept, and a read holds no transaction
-and no staging row while it waits. Up to 256 read bursts of each source port
-can wait, so the request VCs keep draining while the peer's 1,024 read tags are
-all in use.
+weight unit is worth one 256-byte response per round. Within a class the source
+ports take turns in index order (port 0, 1, 2, 3, then port 0 again), and after
+reset the turn starts at port 0. A port keeps the turn while it has a read ready
+and deficit left, and the turn then passes to the next port in that order that
+has both. A round ends when every port with reads waiting has spent its deficit,
+and each of those ports then gains its weight's worth. The port that holds the
+turn at that moment keeps it, so its new share follows its old one directly.
+Because the next pick is made before the current read is charged, a port can
+issue one read more than its deficit covers, and the excess is taken from its
+next round. The weight of the latest read of a (source port, class) applies to
+all of its waiting reads, and when it falls, the reads already credited keep at
+most one round at the new weight. The order within one (source port, class) is
+kept, and a read holds no transaction and no staging row while it waits. Up to
+256 read bursts of each source port can wait, so the request VCs keep draining
+while the peer's 1,024 read tags are all in use.
 
 The reads wait per source port and class, whatever their source die. Behind a
 switch, every die that sends with one port number shares that port's 256

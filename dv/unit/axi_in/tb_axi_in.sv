@@ -1627,6 +1627,85 @@ module tb_axi_in;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Order of source ports within a read class
+  // ---------------------------------------------------------------------------
+
+  // Log the source port of every read of one class as it is issued to HBM
+  localparam int ORDER_CLASS = 1;
+  localparam int ORDER_READS = 24;
+  bit order_on = 1'b0;
+  bit [1:0] order_ports[$];
+  always @(posedge clk) begin
+    if (order_on && m_axi_arvalid && m_axi_arready && int'(m_axi_arid[1:0]) == ORDER_CLASS)
+      order_ports.push_back(m_axi_arid[3:2]);
+  end
+
+  // Queue 256 B reads of four ports in one class held at a limit of 0, then release the class.
+  // Every weight is at least two, so a port that ran one read past its deficit still has
+  // deficit left in the next round, and each change of port must go to the next port.
+  task automatic read_order();
+    int issued [4];
+    int turns;
+    int passed;
+    $display("tb_axi_in: order of source ports within a read class");
+    rq_knobs_fast();
+    hdr_weight = '{2, 2, 3, 4};
+    cfg_class_limit[9*ORDER_CLASS+:9] = 9'd0;
+    for (int i = 0; i < ORDER_READS; i++) begin
+      for (int p = 0; p < 4; p++) begin
+        send_msg(1'b1, 2'(ORDER_CLASS), 2'(p), region(1'b1, 2'(ORDER_CLASS), 2'(p)) | 48'(256 * i),
+                 16, 1'b0, 1'b0);
+      end
+    end
+    while (link_q.size() > 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // Release the class and log the ports in issue order
+    order_ports.delete();
+    order_on = 1'b1;
+    cfg_class_limit[9*ORDER_CLASS+:9] = 9'd256;
+    drain("read order", 20000);
+    order_on = 1'b0;
+    check(order_ports.size() == 4 * ORDER_READS, $sformatf(
+          "%0d of %0d reads issued", order_ports.size(), 4 * ORDER_READS));
+
+    begin
+      string line;
+      line = "";
+      foreach (order_ports[i]) line = {line, $sformatf("%0d", order_ports[i])};
+      $display("tb_axi_in:   ports in issue order %s", line);
+    end
+
+    // Check every change of port while all four ports still have reads waiting
+    issued = '{0, 0, 0, 0};
+    turns  = 0;
+    passed = 0;
+    foreach (order_ports[i]) begin
+      bit waiting;
+      waiting = 1'b1;
+      for (int p = 0; p < 4; p++) if (issued[p] == ORDER_READS) waiting = 1'b0;
+      if (i == 0) begin
+        check(order_ports[0] == 2'd0, $sformatf(
+              "the first read after reset came from port %0d, not port 0", order_ports[0]));
+      end else if (waiting && order_ports[i] != order_ports[i-1]) begin
+        turns++;
+        check(order_ports[i] == order_ports[i-1] + 2'd1, $sformatf(
+              "read %0d: the turn passed from port %0d to port %0d",
+              i,
+              order_ports[i-1],
+              order_ports[i]
+              ));
+        if (order_ports[i] == order_ports[i-1] + 2'd1) passed++;
+      end
+      issued[order_ports[i]]++;
+    end
+    $display("tb_axi_in:   %0d of %0d changes of port went to the next port in index order",
+             passed, turns);
+    check(turns >= 8, $sformatf("only %0d changes of port seen with all ports waiting", turns));
+    rq_knobs_default();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Read codes per beat of merged reads
   // ---------------------------------------------------------------------------
 
@@ -1838,6 +1917,7 @@ module tb_axi_in;
     // Run one named case alone
     if ($value$plusargs("test=%s", test_name)) begin
       if (test_name == "merged_status") merged_status();
+      else if (test_name == "read_order") read_order();
       else if (test_name == "limit_held") limit_held();
       else if (test_name == "four_class_writes") four_class_writes();
       else check(1'b0, $sformatf("unknown test %s", test_name));
