@@ -79,8 +79,8 @@ def read_waivers(path):
             if len(fields) != 2 or not fields[1].strip():
                 sys.exit("mutants: a waiver needs an id and a reason: %s" % line)
             waivers[fields[0]] = fields[1].strip()
-    if len(waivers) > 4:
-        sys.exit("mutants: at most four survivors may be waived, %d are listed" % len(waivers))
+    if len(waivers) > 2:
+        sys.exit("mutants: at most two survivors may be waived, %d are listed" % len(waivers))
     return waivers
 
 
