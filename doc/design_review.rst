@@ -21,7 +21,10 @@ the drafted rule. The eleventh holds the review of a second arbiter rule, whose
 cases were run in the packer's unit testbench on a build of the drafted rule.
 The twelfth holds the review of a third arbiter rule, which orders the sources
 by weighted service counters, worked by hand and in a cycle model of the
-drafted rule. Each says for each case whether the design has been changed.
+drafted rule. The thirteenth holds the review of a drafted second-grant rule
+for the transmit arbiter, and the fourteenth that of a drafted idle-close rule
+for the inbound bridge's write bursts. Each says for each case whether the
+design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -1156,3 +1159,192 @@ the link and an endpoint port 56.7%.
      - Give the bound in cycles and the reset value in the interface. Done:
        the interface gives the cycle from which a new weight is charged.
      - ``sw_weight_change``, whose window opens after the bound
+
+Review of the ready reference and second-grant rule
+---------------------------------------------------
+
+The reviewed rule changes three things in the transmit arbiter, at the VC level
+and at the port level alike. The near reference is the lowest counter among the
+sources that could take a first grant in the cycle before, in place of the
+lowest backlogged one. The near span is 16 slots of service at that source's
+weight plus 16 at the candidate's own weight. A source may take the second
+grant, near or not, when no source ahead of it that can take a first grant
+holds a whole message behind the one it offers. The short-lead rule stays.
+
+The cases were worked in a cycle model of the packer, written from the RTL and
+not kept in the repository. It has the service counters with their lag, level,
+lift and hold, the near and short-lead rules, the grant room, the aligner's
+three-row fetch with the row-store banks, a flit every second cycle, streams of
+one row per cycle and paced sources as the switch testbench paces them. Credits
+are modelled only in the pool cases. On today's rule it gives 86.02 and 76.37%
+for two switch inputs in which a VC at weight 62 sends paced 1-slot messages
+beside VCs at weight 1 and 2 (86.45 and 76.77% in the switch testbench), and it reproduces the figures of a second grant from any
+source and of a short lead at two rows, except the 4.97% of the VCs at weight 3
+beside one at 255, where it gives 4.76%. Share errors behind a stream-limited
+VC may therefore be larger in the RTL than in the model. With the rule, the
+model gives 99.59 and 99.24% for those inputs, and every reference case of the
+previous review within 3%. The project's testbenches were not run on the rule,
+which has not been built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Switch, VC 0 at 255 and VCs 1 to 7 at 3, every stream kept full with
+       17-slot messages. VC 0 is granted as soon as each message is whole, so it
+       never holds a second one, and the last part of the rule lets a weight-3
+       VC follow every grant of VC 0. The followers take grant room that VC 0's
+       next message needs. The model gives VC 0 71.09% against the 75.56% that
+       its stream carries, and each weight-3 VC 4.12 to 4.17% against 3.49%.
+       Today's rule gives both exactly. Restricting that part of the rule to a
+       first grant of one row meets this case and the others in the model.
+     - high
+     - Open
+     - not written: ``sw_weight_255_3_17``, as ``sw_weight_255_3`` with 17-slot
+       messages, each share within 3% of its weighted max-min share, and the
+       same case in ``tx_packer_switch_weights``
+   * - R2
+     - Switch, VC weights 17, 1, 63, 1, 38, 4, 2 and 223, messages of 10, 12,
+       3, 5, 12, 16, 11 and 1 slots, VC 7 paced at 0.25 and VC 2 at 0.514
+       slots per cycle, the other VCs kept full. The weighted max-min shares
+       need 1.02 grants per cycle. The wider span pairs two messages of several
+       rows where one alone covers the link, the lead fills, and VC 7's 1-slot
+       messages then wait and leave alone. The model gives 89.07% of the flit
+       capacity against 91.68% today and 98.73% with a second grant from any
+       source. Without the wider span it gives 92.32%.
+     - high
+     - Open
+     - not written: ``sw_share_paced_223`` at L = 200, at least 90% of the flit
+       capacity and every share within 3% of its weighted max-min share, and
+       the same case in the packer's unit testbench
+   * - R3
+     - Endpoint, only VC 0 busy, port 0 at port weight 62 with 1-slot read
+       requests charged 2 and paced at 0.57 per cycle, ports 1 to 3 with 17-,
+       11- and 4-slot writes. Today's rule gives 89.36% of the flit capacity in
+       the model, so the port level has the fault of the VC level, and the rule
+       gives 99.52%. The drafted figures cover only the VC level.
+     - medium
+     - Open
+     - not written: ``weight_port_paced_62``, at least 90% of the flit capacity
+       and every port within 3% of its weighted max-min share, and the same
+       case in the packer's unit testbench
+   * - R4
+     - ``sw_read_charge``: VC 4 is granted in every cycle and never holds a
+       second whole message, so VC 0's read requests follow it in every cycle.
+       The model gives VC 0 1.00 read requests per cycle against 0.50 today,
+       with VC 4 at one message per cycle in both. The test still passes, but
+       VC 0 then asks for about 9.5 response slots per cycle against the 7.5 of
+       the return link, so the response-size charge no longer holds reads back
+       while the forward link has room.
+     - low
+     - Open
+     - ``sw_read_charge_s1`` and ``_s3``, with VC 0's rate given beside VC 4's
+   * - R5
+     - The last part of the rule adds a 20-wide AND-OR over the registered order
+       per source beside the first pick, and the wider span turns a constant
+       word of the near compare into an adder row. Review V6 still has no figure
+       for the path through the second grant.
+     - medium
+     - Open
+     - ``make synth``, and a unit synthesis of ``tbl_tx_arb`` at the endpoint's
+       and the switch's source maps, before and after
+   * - R6
+     - The new registers of the sources that could take a grant must clear at
+       reset and at a flush, with every near bit set while none is set, as with
+       no backlogged source today. No failing case was found at a weight change
+       (0.20% and 24.76 to 24.85% in the model, against 0.19 and 24.81%).
+     - low
+     - Open
+     - ``sw_restart_flush``, ``sw_weight_change``, ``tx_packer_weight_change``
+       and the arbiter checker
+   * - R7
+     - The interface says only that the switch port arbitrates across the VCs
+       with the VC weights. The tests and this review use weighted max-min with
+       the link kept full and a tolerance of 3% of each share, which the
+       interface does not state. No failing case.
+     - low
+     - Open
+     - none
+
+Review of the deferred idle close of the inbound bridge
+-------------------------------------------------------
+
+The reviewed rule closes an idle write burst by the timer only while the write
+data queue is empty and no close is pending, so that a header that closes its
+source's burst in the next cycle always finds room. The idle count is widened
+to 8 bits, and a burst idle for 255 cycles is closed under today's rule (room
+for one burst). Header closes, reads and the one close per cycle are unchanged.
+The cases were worked by hand from the RTL and the drafted rule, and nothing
+was simulated for this review. The drafted rule was measured only in the inbound
+bridge's unit testbench, where it brings four classes of 256-byte writes to
+112.9 B per cycle at weights 1:1:1:1 and 4:8:16:32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - HBM takes W in 80% of cycles, class 0 sends saturated 256-byte writes and
+       port 1 sends one 64-byte write in class 1. The write data queue then
+       always holds a burst, so the class-1 burst waits 255 cycles where the
+       interface promises that a lone request is issued within 16 cycles. The
+       same holds with HBM always ready when W is offered more than one beat
+       per cycle. With ``CLASS_LIMIT[1]`` at 1, every further class-1 write of
+       another port waits for that index, so class 1 moves about one write per
+       260 cycles where it moved one per 40, because of another class's load.
+       A deferral of a few cycles (room for two up to idle 20, then room for
+       one) would bound the loss.
+     - medium
+     - Open
+     - not written: an ``axi_in`` case with W taken in 80% of cycles, class 0
+       saturated and one class-1 write answered within the stated bound, then
+       ``CLASS_LIMIT[1]`` at 1 with two ports alternating class-1 writes
+   * - S2
+     - Ports 0 to 3 of class 0 each leave an idle write burst while class 1
+       keeps the write data queue busy. The idle bursts now stay in all four
+       places, so a header of a fifth source must close the burst of the next
+       place in turn, which needs room for one. It waits and the parser leaves
+       its VC, the stall the rule removes for a source's own burst. The place
+       in turn may hold an active burst, whose merging then ends early. Use case
+       1 has 16 sources on four places. Preferring a burst idle for 16 cycles or
+       more as the one to close would avoid both.
+     - medium
+     - Open
+     - ``uc1_random_l200``, ``uc1_random_l200_s2``, ``review_hbm_merge``,
+       ``write_four_ports_alternate``, and the rates of ``axi_in`` for four
+       classes in runs of three and four ports of one class alternating
+   * - S3
+     - The rate is measured only in the unit testbench, which feeds the VCs in
+       runs of 16 times the weight in slots, so idle bursts there are longer
+       than behind the service-counter arbiter. A deferred timer close lands
+       in a cycle in which the queue is empty, and a header close in each of
+       the next two cycles then meets one burst queued and one pending, so the
+       claim that the parser can only lose fewer cycles is not shown. At
+       4:8:16:32 the waiting slots in the unit testbench still grow by 120 in
+       20,000 cycles.
+     - medium
+     - Open
+     - ``weight_vcs_at_peer_l100``, ``weight_ratio_vcs``, a top-level test of
+       four classes of saturated 256-byte writes at L = 100, at reset weights
+       and 4:8:16:32 (at least 90% of the flit capacity), and
+       ``axi_in_four_class_writes`` at both weight sets
+   * - S4
+     - The drafted checker property (a closed write burst always finds room in
+       the write data queue) holds on today's design as well, so it cannot
+       catch a wrong timer rule, and the cover point of the 255-cycle fallback
+       fires in no drafted test except the one of S1.
+     - low
+     - Open
+     - the bridge checker, with an assertion of the timer rule itself and of
+       the bound, and the ``axi_in`` case of S1
