@@ -17,6 +17,9 @@ module tbl_tx_arb_chk #(
     input logic [NSRC-1:0] turn2,
     input logic [NSRC-1:0] desc_head_valid,
     input logic [NSRC-1:0] desc_next_valid,
+    input logic [NSRC-1:0] desc_next2_valid,
+    input logic [NSRC*2-1:0] desc_head_rows,
+    input logic [NSRC*2-1:0] desc_next_rows,
     input logic [NSRC-1:0] desc_pop,
     input logic [NSRC-1:0] pick1,
     input logic [NSRC-1:0] pick2,
@@ -142,11 +145,27 @@ module tbl_tx_arb_chk #(
     settle_q <= first_cycle_q;
   end
 
+  // A source whose queue pops now offers its second message. It holds a second
+  // grant back from the sources behind it while its queue holds a whole
+  // message beyond the offer or the offer takes more than one row.
+  logic [NSRC-1:0] hold;
+  always_comb begin
+    for (int s = 0; s < NSRC; s++) begin
+      if (desc_pop[s]) hold[s] = desc_next2_valid[s] || desc_next_rows[2*s+:2] != 2'd1;
+      else hold[s] = desc_next_valid[s] || desc_head_rows[2*s+:2] != 2'd1;
+    end
+  end
+
+  function automatic logic held_back(input int k);
+    for (int j = 0; j < NSRC; j++) if (ok1[j] && hold[j] && src_before(j, k)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   int want1, want2;
   logic [NSRC-1:0] cand2;
   always_comb begin
     want1 = first_of(ok1);
-    cand2 = ok2 & (turn2 | {NSRC{lead_short}});
+    for (int k = 0; k < NSRC; k++) cand2[k] = ok2[k] && (turn2[k] || lead_short || !held_back(k));
     if (want1 >= 0) cand2[want1] = 1'b0;
     want2 = first_of(cand2);
   end
@@ -163,7 +182,10 @@ module tbl_tx_arb_chk #(
   a_pick2_first :
   assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q || settle_q)
       pick2 == ((want2 >= 0) ? (NSRC'(1) << want2) : '0))
-  else $error("second pick is not the first near or short-lead source of ok2 after the first pick");
+  else
+    $error(
+        "second pick is not the first source of ok2 after the first pick that is near, on a short lead or held back by no source ahead"
+    );
 
   // Counters charge each grant its charge times the inverse weight of its VC
   function automatic logic [15:0] inverse_of(input logic [7:0] weight);
@@ -171,19 +193,27 @@ module tbl_tx_arb_chk #(
     return 16'((65536 + w) / (2 * w));
   endfunction
 
-  // Lowest backlogged VC of the last cycle, for the near bits
+  // VCs with a source that could take a first grant in the last cycle
+  logic [7:0] ready_q;
+  always @(posedge clk) begin
+    for (int v = 0; v < 8; v++) begin
+      ready_q[v] <= 1'b0;
+      for (int s = 0; s < NSRC; s++) if (ok1[s] && vc_of(s) == v) ready_q[v] <= 1'b1;
+    end
+  end
+
+  // Lowest of those VCs, for the near bits
   logic [TAG_W-1:0] low_tag_q;
   logic [15:0] low_inv_q;
-  logic any_backlog_q;
+  logic any_ready_q;
   always @(posedge clk) begin
     int low;
     low = -1;
     for (int v = 0; v < 8; v++)
-    if (vc_backlog_q[v] && (low < 0 || tag_before(vc_order_q[v], vc_order_q[low], v < low)))
-      low = v;
-    any_backlog_q <= low >= 0;
-    low_tag_q <= (low >= 0) ? vc_tag_q[low] : '0;
-    low_inv_q <= (low >= 0) ? vc_inv_q[low] : '0;
+    if (ready_q[v] && (low < 0 || tag_before(vc_order_q[v], vc_order_q[low], v < low))) low = v;
+    any_ready_q <= low >= 0;
+    low_tag_q   <= (low >= 0) ? vc_tag_q[low] : '0;
+    low_inv_q   <= (low >= 0) ? vc_inv_q[low] : '0;
   end
 
   int since_reset = 0;
@@ -260,7 +290,7 @@ module tbl_tx_arb_chk #(
 
     a_near :
     assert property (@(posedge clk) disable iff (!rst_n || first_cycle_q || settle_q)
-        vc_near_q[v] == (!any_backlog_q || rel_low[TAG_W-1] || rel_low < (TAG_W'(low_inv_q) << 4)))
+        vc_near_q[v] == (!any_ready_q || rel_low[TAG_W-1] || rel_low < (TAG_W'(low_inv_q) << 5)))
     else $error("VC %0d near bit does not match its counter", v);
   end
 
@@ -286,8 +316,10 @@ module tbl_tx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) port_window_ok)
   else $error("port counters of one VC out of the window of each other");
 
-  // Count cycles of two grants, on one pool, and second grants on a short lead
+  // Count cycles of two grants, on one pool, second grants on a short lead and
+  // second grants behind a first pick of one row with nothing more to send
   longint unsigned cover_short2 = 0;
+  longint unsigned cover_after_last = 0;
   longint unsigned cover_two_grants = 0;
   longint unsigned cover_two_one_pool = 0;
   longint unsigned cover_floor = 0;
@@ -295,7 +327,10 @@ module tbl_tx_arb_chk #(
       (gnt_pool_q[0] || gnt_vc_q[2:0] == gnt_vc_q[5:3]);
 
   always @(posedge clk) begin
-    if (rst_n && grant2 && (pick2 & ~turn2) != '0) cover_short2 <= cover_short2 + 1;
+    if (rst_n && grant2 && (pick2 & ~turn2) != '0) begin
+      if (lead_short) cover_short2 <= cover_short2 + 1;
+      else cover_after_last <= cover_after_last + 1;
+    end
     if (rst_n && gnt_valid_q == 2'b11) begin
       cover_two_grants <= cover_two_grants + 1;
       if (same_pool) cover_two_one_pool <= cover_two_one_pool + 1;
@@ -304,10 +339,11 @@ module tbl_tx_arb_chk #(
 
   final
     $display(
-        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants on a short lead only",
+        "COVER %m: %0d cycles with two grants, %0d with two grants on one pool, %0d second grants on a short lead only, %0d behind a first pick of one row with nothing more",
         cover_two_grants,
         cover_two_one_pool,
-        cover_short2
+        cover_short2,
+        cover_after_last
     );
 
 endmodule
@@ -318,34 +354,37 @@ bind tbl_tx_arb tbl_tx_arb_chk #(
     .SRC_VC(SRC_VC),
     .SRC_PORT(SRC_PORT)
 ) u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .lc_up          (lc_up),
-    .lc_flush       (lc_flush),
-    .grant_room     (grant_room),
-    .lead_short     (lead_short),
-    .ok1            (ok1),
-    .ok2            (ok2),
-    .turn2          (turn2),
-    .desc_head_valid(desc_head_valid),
-    .desc_next_valid(desc_next_valid),
-    .desc_pop       (desc_pop),
-    .pick1          (pick1),
-    .pick2          (pick2),
-    .grant1         (grant1),
-    .grant2         (grant2),
-    .gnt_valid_q    (gnt_valid_q),
-    .gnt_src_q      (gnt_src_q),
-    .gnt_vc_q       (gnt_vc_q),
-    .gnt_pool_q     (gnt_pool_q),
-    .gnt_charge_q   (gnt_charge_q),
-    .cfg_vc_weight  (cfg_vc_weight),
-    .vc_inv_q       (vc_inv_q),
-    .port_inv_q     (port_inv_q),
-    .vc_backlog_q   (vc_backlog_q),
-    .vc_renew_q     (vc_renew_q),
-    .vc_near_q      (vc_near_q),
-    .vc_tag_q       (vc_tag_q),
-    .vc_level_q     (vc_level_q),
-    .port_tag_q     (port_tag_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lc_up           (lc_up),
+    .lc_flush        (lc_flush),
+    .grant_room      (grant_room),
+    .lead_short      (lead_short),
+    .ok1             (ok1),
+    .ok2             (ok2),
+    .turn2           (turn2),
+    .desc_head_valid (desc_head_valid),
+    .desc_next_valid (desc_next_valid),
+    .desc_next2_valid(desc_next2_valid),
+    .desc_head_rows  (desc_head_rows),
+    .desc_next_rows  (desc_next_rows),
+    .desc_pop        (desc_pop),
+    .pick1           (pick1),
+    .pick2           (pick2),
+    .grant1          (grant1),
+    .grant2          (grant2),
+    .gnt_valid_q     (gnt_valid_q),
+    .gnt_src_q       (gnt_src_q),
+    .gnt_vc_q        (gnt_vc_q),
+    .gnt_pool_q      (gnt_pool_q),
+    .gnt_charge_q    (gnt_charge_q),
+    .cfg_vc_weight   (cfg_vc_weight),
+    .vc_inv_q        (vc_inv_q),
+    .port_inv_q      (port_inv_q),
+    .vc_backlog_q    (vc_backlog_q),
+    .vc_renew_q      (vc_renew_q),
+    .vc_near_q       (vc_near_q),
+    .vc_tag_q        (vc_tag_q),
+    .vc_level_q      (vc_level_q),
+    .port_tag_q      (port_tag_q)
 );

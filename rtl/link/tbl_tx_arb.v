@@ -287,6 +287,16 @@ module tbl_tx_arb #(
     end
   end
 
+  // A source ahead holds a second grant back from the sources behind it while
+  // another whole message waits behind its offer or its offer takes more than
+  // one row
+  reg [NSRC-1:0] hold2;
+  integer hs;
+  always @(*) begin
+    for (hs = 0; hs < NSRC; hs = hs + 1)
+    hold2[hs] = move_valid[hs] | (offer_msg[MSG_W*hs+10+:2] != 2'd1);
+  end
+
   // Inverse weights round(32768 / w), a weight of 0 taken as 1. The quotient
   // never exceeds 32768, so its upper bits are dropped.
   localparam integer INV_W = 16;
@@ -314,9 +324,9 @@ module tbl_tx_arb #(
   // largest charges, so sources that take turns stay clear of it.
   localparam integer TAG_W = 26;
   localparam integer SPAN_BIT = 21;
-  localparam integer SPAN_SHIFT = 4;
+  localparam integer SPAN_SHIFT = 5;
 
-  // Sixteen slots of service at a weight
+  // Thirty-two slots of service at a weight
   function automatic [TAG_W-1:0] span_of;
     input [INV_W-1:0] inverse;
     begin
@@ -493,9 +503,10 @@ module tbl_tx_arb #(
     end
   endfunction
 
-  // A counter within 16 slots of service of the lowest backlogged counter, at
-  // that one's weight, may take a second grant in a cycle. The charged counter
-  // comes in carry-save form and both differences are formed side by side.
+  // A counter within 32 slots of service of the lowest counter that could take
+  // a first grant, at that one's weight, may take a second grant in a cycle.
+  // The charged counter comes in carry-save form and both differences are
+  // formed side by side.
   function automatic near_of;
     input [2*TAG_W-1:0] charged;
     input [TAG_W-1:0] lowest;
@@ -569,21 +580,38 @@ module tbl_tx_arb #(
     for (bv = 0; bv < NVC; bv = bv + 1) vc_backlog_d[bv] = |(vc_backlog & vc_members(bv[2:0]));
   end
 
+  // Sources that could take a first grant, the reference of the near bits. A
+  // source that only writes its next message keeps its low counter, and no
+  // other source would be near it, so it is left out.
+  reg [NVC-1:0] vc_ready_d;
+  integer rd;
+  always @(*) begin
+    for (rd = 0; rd < NVC; rd = rd + 1) vc_ready_d[rd] = |(ok1 & vc_members(rd[2:0]));
+  end
+
   reg [ NVC-1:0] vc_backlog_q;
   reg [NSRC-1:0] port_backlog_q;
+  reg [ NVC-1:0] vc_ready_q;
+  reg [NSRC-1:0] port_ready_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_seen_q   <= {NSRC{1'b0}};
       vc_backlog_q   <= {NVC{1'b0}};
       port_backlog_q <= {NSRC{1'b0}};
+      vc_ready_q     <= {NVC{1'b0}};
+      port_ready_q   <= {NSRC{1'b0}};
     end else if (lc_flush) begin
       offer_seen_q   <= {NSRC{1'b0}};
       vc_backlog_q   <= {NVC{1'b0}};
       port_backlog_q <= {NSRC{1'b0}};
+      vc_ready_q     <= {NVC{1'b0}};
+      port_ready_q   <= {NSRC{1'b0}};
     end else begin
       offer_seen_q   <= stay_valid;
       vc_backlog_q   <= vc_backlog_d;
       port_backlog_q <= port_backlog;
+      vc_ready_q     <= vc_ready_d;
+      port_ready_q   <= ok1;
     end
   end
 
@@ -626,6 +654,7 @@ module tbl_tx_arb #(
       .ok2       (ok2),
       .res2      (res2),
       .turn2     (turn2),
+      .hold2     (hold2),
       .lead_short(lead_short),
       .ahead     (ahead),
       .offer_msg (offer_msg),
@@ -785,9 +814,9 @@ module tbl_tx_arb #(
     vc_low_tag = {TAG_W{1'b0}};
     vc_low_inv = {INV_W{1'b0}};
     for (tv = 0; tv < NVC; tv = tv + 1) begin
-      vc_lowest[tv] = vc_backlog_q[tv];
+      vc_lowest[tv] = vc_ready_q[tv];
       for (tu = 0; tu < NVC; tu = tu + 1)
-      if (vc_backlog_q[tu] && vc_before_q[NVC*tu+tv]) vc_lowest[tv] = 1'b0;
+      if (vc_ready_q[tu] && vc_before_q[NVC*tu+tv]) vc_lowest[tv] = 1'b0;
       if (vc_lowest[tv]) begin
         vc_low_tag = vc_low_tag | vc_tag_q[tv];
         vc_low_inv = vc_low_inv | vc_inv_q[tv];
@@ -824,7 +853,7 @@ module tbl_tx_arb #(
       for (rv = 0; rv < NVC; rv = rv + 1) vc_tag_q[rv] <= vc_tag_d[rv];
       vc_level_q <= vc_level_d;
       for (rv = 0; rv < NVC; rv = rv + 1) begin
-        vc_near_q[rv] <= ~|vc_backlog_q | near_of(vc_charged[rv], vc_low_tag, vc_low_inv);
+        vc_near_q[rv] <= ~|vc_ready_q | near_of(vc_charged[rv], vc_low_tag, vc_low_inv);
         for (ru = 0; ru < NVC; ru = ru + 1) begin
           if (rv == ru) vc_before_q[NVC*rv+ru] <= 1'b0;
           else if (rv < ru) vc_before_q[NVC*rv+ru] <= order_le(vc_charged[rv], vc_charged[ru]);
@@ -852,9 +881,9 @@ module tbl_tx_arb #(
       port_low_inv[ts] = {INV_W{1'b0}};
     end
     for (ts = 0; ts < NSRC; ts = ts + 1) begin
-      port_lowest[ts] = port_backlog_q[ts] & ~LONE[ts];
+      port_lowest[ts] = port_ready_q[ts] & ~LONE[ts];
       for (tt = 0; tt < NSRC; tt = tt + 1)
-      if (port_backlog_q[tt] && port_before_q[NSRC*tt+ts]) port_lowest[ts] = 1'b0;
+      if (port_ready_q[tt] && port_before_q[NSRC*tt+ts]) port_lowest[ts] = 1'b0;
       if (port_lowest[ts]) begin
         port_low_tag[SRC_VC[3*ts+:3]] = port_low_tag[SRC_VC[3*ts+:3]] | port_tag_q[ts];
         port_low_inv[SRC_VC[3*ts+:3]] = port_low_inv[SRC_VC[3*ts+:3]] |
@@ -910,7 +939,7 @@ module tbl_tx_arb #(
       port_tag_q[rs] <= LONE[rs] ? {TAG_W{1'b0}} : port_tag_d[rs];
       for (rs = 0; rs < NVC; rs = rs + 1) port_level_q[rs] <= port_level_d[rs];
       for (rs = 0; rs < NSRC; rs = rs + 1) begin
-        port_near_q[rs] <= LONE[rs] | ~|(port_backlog_q & vc_members(
+        port_near_q[rs] <= LONE[rs] | ~|(port_ready_q & vc_members(
             SRC_VC[3*rs+:3]
         )) | near_of(
             port_charged[rs], port_low_tag[SRC_VC[3*rs+:3]], port_low_inv[SRC_VC[3*rs+:3]]

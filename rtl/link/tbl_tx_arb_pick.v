@@ -12,6 +12,7 @@ module tbl_tx_arb_pick #(
     input wire [NSRC-1:0] ok2,
     input wire [NSRC-1:0] res2,
     input wire [NSRC-1:0] turn2,
+    input wire [NSRC-1:0] hold2,
     input wire lead_short,
     input wire [NSRC*NSRC-1:0] ahead,
     input wire [MSG_W*NSRC-1:0] offer_msg,
@@ -51,17 +52,22 @@ module tbl_tx_arb_pick #(
 
   // The first grant is the first source in the order that can take one. The
   // second is the first source after it that can take a second grant and is
-  // near the service level, or any such source while the lead is short. A
-  // source with a source of ok1 ahead of it is not the first pick, so both
-  // picks are AND-OR terms of the credit bits and the registered order.
-  reg [NSRC-1:0] behind1, cand2;
+  // near the service level, or any such source while the lead is short or
+  // while no source ahead of it that can take a grant holds it back. The
+  // first pick then offers one row and has nothing more to send, so the second
+  // is the grant that a one-grant arbiter would make next. A source with a
+  // source of ok1 ahead of it is not the first pick, so both picks are AND-OR
+  // terms of the credit bits and the registered order.
+  reg [NSRC-1:0] free2, behind1, blocked2, cand2;
   integer ks;
   always @(*) begin
+    free2 = turn2 | {NSRC{lead_short}};
     for (ks = 0; ks < NSRC; ks = ks + 1) begin
       behind1[ks] = |(ok1 & ahead[NSRC*ks+:NSRC]);
-      pick1[ks]   = ok1[ks] & ~behind1[ks];
+      blocked2[ks] = ~free2[ks] & |(ok1 & hold2 & ahead[NSRC*ks+:NSRC]);
+      pick1[ks] = ok1[ks] & ~behind1[ks];
     end
-    cand2 = ok2 & (turn2 | {NSRC{lead_short}}) & behind1;
+    cand2 = ok2 & behind1 & ~blocked2;
     for (ks = 0; ks < NSRC; ks = ks + 1) pick2[ks] = cand2[ks] & ~|(cand2 & ahead[NSRC*ks+:NSRC]);
   end
 
