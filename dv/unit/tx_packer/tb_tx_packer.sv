@@ -52,6 +52,8 @@ module tb_tx_packer;
   localparam int MIX_FIXED = 7;
   localparam int MIX_RD_REQ_ANY = 8;
   localparam int MIX_WR_RSP = 9;
+  localparam int MIX_SIZED = 10;
+  localparam int MIX_RD_ONE = 11;
 
   // Response lengths of the read requests of the four ports (the four request VCs
   // in the switch build). Under weights 1:1:2:4 the shares of response data then
@@ -181,6 +183,15 @@ module tb_tx_packer;
   logic [63:0] vc_weight = {8{8'd1}};
   logic [31:0] port_weight = {4{8'd1}};
   int fixed_len = 4;
+  int src_len[NSRC];
+
+  // Paced sources offer pace_rate slots per 1000 cycles, with at most
+  // PACE_WAIT_MAX messages due and not yet presented. A rate of 0 keeps a
+  // source full.
+  localparam int PACE_WAIT_MAX = 4;
+  int pace_rate[NSRC];
+  int pace_acc [NSRC];
+  int pace_due [NSRC];
 
   // Build a message for a source
   function automatic tb_msg new_msg(input int s);
@@ -218,6 +229,15 @@ module tb_tx_packer;
       MIX_FIXED: begin
         m.op = request ? OP_WR_REQ : OP_RD_RSP;
         len  = fixed_len;
+      end
+      MIX_SIZED: begin
+        m.op = request ? OP_WR_REQ : OP_RD_RSP;
+        len  = src_len[s];
+      end
+      // Read requests of one response data slot, charged two slots
+      MIX_RD_ONE: begin
+        m.op = OP_RD_REQ;
+        rlen = 1;
       end
       // One-slot read requests charged 2 to 17 slots, and one-slot write responses
       MIX_RD_REQ_ANY: begin
@@ -308,6 +328,36 @@ module tb_tx_packer;
     src_valid[s] <= 1'b1;
   endtask
 
+  // Slots of the next message of a paced source
+  function automatic int paced_slots(input int s);
+    if (mix[s] == MIX_WR_RSP || mix[s] == MIX_RD_ONE) return 1;
+    if (mix[s] == MIX_SIZED) return 1 + src_len[s];
+    return 1 + fixed_len;
+  endfunction
+
+  // Charge of the next message of a paced source
+  function automatic int paced_charge(input int s);
+    return (mix[s] == MIX_RD_ONE) ? 2 : paced_slots(s);
+  endfunction
+
+  // Make messages due at each paced source's rate
+  task automatic pace_sources();
+    int need;
+    for (int s = 0; s < NSRC; s++) begin
+      if (pace_rate[s] == 0 || !gen_on[s]) continue;
+      need = 1000 * paced_slots(s);
+      pace_acc[s] += pace_rate[s];
+      if (pace_acc[s] >= need) begin
+        if (pace_due[s] < PACE_WAIT_MAX) begin
+          pace_due[s]++;
+          pace_acc[s] -= need;
+        end else begin
+          pace_acc[s] = need;
+        end
+      end
+    end
+  endtask
+
   task automatic drive_sources();
     bit taken;
     for (int s = 0; s < NSRC; s++) begin
@@ -330,7 +380,10 @@ module tb_tx_packer;
         if (stop_mid[s] && drv_row[s] > 0) src_valid[s] <= 1'b0;
         else if (rnd(100) < valid_pct) present_row(s);
         else src_valid[s] <= 1'b0;
-      end else if (gen_on[s] && rnd(100) < valid_pct) begin
+      end else if (gen_on[s] && (pace_rate[s] == 0 || pace_due[s] > 0) && rnd(
+              100
+          ) < valid_pct) begin
+        if (pace_rate[s] != 0) pace_due[s]--;
         drv_msg[s] = new_msg(s);
         drv_row[s] = 0;
         present_row(s);
@@ -559,6 +612,7 @@ module tb_tx_packer;
         check_rules();
         track_credits();
         monitor_flits();
+        pace_sources();
         drive_sources();
       end else begin
         src_valid <= '0;
@@ -921,6 +975,22 @@ module tb_tx_packer;
     port_weight = {4{8'd1}};
   endtask
 
+  // VC 0 at 255 with 17-slot messages, which its stream carries at three rows
+  // in three cycles, beside seven VCs at 3. VC 0 must get what its stream
+  // carries, the others the rest by weight.
+  task automatic run_stream_limited();
+    bit [NSRC-1:0] on;
+    set_saturated();
+    set_case_vcs("weights 255 and 3s, 17-slot", 16, {{7{8'd3}}, 8'd255}, 3000, 10000);
+    on = apply_case_weights();
+    $display("tb_tx_packer: %s: VC weights %h, 17-slot messages", case_name, vc_weight);
+    fixed_len = case_data_slots;
+    set_traffic(MIX_FIXED, on);
+    run_phase(case_name, case_warm, case_window);
+    check_capped(case_name, case_count, case_window);
+    vc_weight = {8{8'd1}};
+  endtask
+
   // VCs 0 to 3 at weights 1, 2, 1 and 4 with 16-slot messages, VC 2 stalled for
   // the whole window, either by its consumer (credit returns held, cap 200) or by
   // its source stopping after the first row of a message. VCs 0, 1 and 3 must
@@ -1079,6 +1149,158 @@ module tb_tx_packer;
           rsp_rate
           ));
     drain("read request charge");
+  endtask
+
+  // Share the carried slots by weighted max-min, each paced source held to what it
+  // offers, and check every share within 3% of it and the link at least 90% used
+  task automatic check_max_min(input string name, input int count, input int window);
+    real offer[NVC];
+    real alloc[NVC];
+    bit fixed[NVC];
+    real total = 0.0;
+    real left, weight_left, fair, share, want;
+    bit changed = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      total += real'(stat_src_slots[case_srcs[i]]);
+      offer[i] = real'(pace_rate[case_srcs[i]]) * real'(window) / 1000.0 *
+          real'(paced_charge(case_srcs[i])) / real'(paced_slots(case_srcs[i]));
+      fixed[i] = 1'b0;
+    end
+    while (changed) begin
+      changed = 1'b0;
+      left = total;
+      weight_left = 0.0;
+      for (int i = 0; i < count; i++) begin
+        if (fixed[i]) left -= alloc[i];
+        else weight_left += real'(case_weights[i]);
+      end
+      fair = left / weight_left;
+      for (int i = 0; i < count; i++) begin
+        alloc[i] = fixed[i] ? alloc[i] : fair * real'(case_weights[i]);
+        if (!fixed[i] && pace_rate[case_srcs[i]] != 0 && offer[i] < alloc[i]) begin
+          alloc[i] = offer[i];
+          fixed[i] = 1'b1;
+          changed  = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      share = percent(stat_src_slots[case_srcs[i]], int'(total));
+      want  = 100.0 * alloc[i] / total;
+      $display(
+          "tb_tx_packer: %s source %0d weight %0d: %0d slots, share %0.2f%% (max-min share %0.2f%%)",
+          name, case_srcs[i], case_weights[i], stat_src_slots[case_srcs[i]], share, want);
+      check(share >= want * 0.97 && share <= want * 1.03, $sformatf(
+            "%s: source %0d share %0.2f%% is not within 3%% of %0.2f%%",
+            name,
+            case_srcs[i],
+            share,
+            want
+            ));
+    end
+    $display("tb_tx_packer: %s: %0d payload slots in %0d link slots (%0.2f%%)", name, stat_slots,
+             15 * stat_ready, percent(stat_slots, 15 * stat_ready));
+    check(percent(stat_slots, 15 * stat_ready) >= 90.0, $sformatf(
+          "%s: %0.2f%% of the link used, under 90%%", name, percent(stat_slots, 15 * stat_ready)));
+  endtask
+
+  // Add a source of a VC to a fill case, with its data slots (-1 for one-slot
+  // write responses) and its offer in slots per 1000 cycles (0 kept full)
+  task automatic add_fill_source(input int v, input int weight, input int data_slots,
+                                 input int rate);
+    int s = vc_source(v);
+    case_srcs[case_count] = s;
+    case_weights[case_count] = weight;
+    case_count++;
+    vc_weight[8*v+:8] = 8'(weight);
+    mix[s] = (data_slots < 0) ? MIX_WR_RSP : MIX_SIZED;
+    src_len[s] = (data_slots < 0) ? 0 : data_slots;
+    pace_rate[s] = rate;
+    pace_acc[s] = 0;
+    pace_due[s] = 0;
+    gen_on[s] = 1'b1;
+  endtask
+
+  // Add a port of request VC 0 to a fill case, at a port weight, in the endpoint
+  task automatic add_fill_port(input int p, input int weight, input int shape, input int data_slots,
+                               input int rate);
+    int s = 4 * p;
+    case_srcs[case_count] = s;
+    case_weights[case_count] = weight;
+    case_count++;
+    port_weight[8*p+:8] = 8'(weight);
+    mix[s] = shape;
+    src_len[s] = data_slots;
+    pace_rate[s] = rate;
+    pace_acc[s] = 0;
+    pace_due[s] = 0;
+    gen_on[s] = 1'b1;
+  endtask
+
+  // Fill cases of a source of one-slot messages at a high weight beside sources
+  // of long messages. The credit returns one round trip of the channel after
+  // the flit. The link must stay at least 90% used, and every share within 3%
+  // of its weighted max-min share.
+  localparam int FILL_FOUR = 0;
+  localparam int FILL_TWO = 1;
+  localparam int FILL_DRAW = 2;
+  localparam int FILL_PORTS = 3;
+
+  task automatic run_fill_case(input string name, input int shape, input int latency);
+    set_saturated();
+    ret_min = 2 * latency;
+    ret_max = 2 * latency;
+    vc_weight = {8{8'd1}};
+    port_weight = {4{8'd1}};
+    case_count = 0;
+    for (int s = 0; s < NSRC; s++) begin
+      gen_on[s] = 1'b0;
+      pace_rate[s] = 0;
+    end
+    case (shape)
+      // VC 4 at 62 offered 0.57 one-slot messages a cycle, beside four VCs
+      FILL_FOUR: begin
+        add_fill_source(4, 62, -1, 570);
+        add_fill_source(1, 13, 16, 383);
+        add_fill_source(0, 1, 10, 0);
+        add_fill_source(6, 2, 8, 0);
+        add_fill_source(2, 1, 3, 0);
+      end
+      // The same VC 4 beside two VCs at weight 1
+      FILL_TWO: begin
+        add_fill_source(4, 62, -1, 570);
+        add_fill_source(0, 1, 10, 0);
+        add_fill_source(2, 1, 3, 0);
+      end
+      // Eight VCs, VC 7 at 223 offered 0.25 one-slot messages a cycle
+      FILL_DRAW: begin
+        add_fill_source(0, 17, 9, 0);
+        add_fill_source(1, 1, 11, 0);
+        add_fill_source(2, 63, 2, 514);
+        add_fill_source(3, 1, 4, 0);
+        add_fill_source(4, 38, 11, 0);
+        add_fill_source(5, 4, 15, 0);
+        add_fill_source(6, 2, 10, 0);
+        add_fill_source(7, 223, -1, 250);
+      end
+      // Port 0 at 62 offered 0.57 one-slot reads a cycle, beside three ports
+      // that write one message every 4, 2 and 1 cycles
+      default: begin
+        add_fill_port(0, 62, MIX_RD_ONE, 0, 570);
+        add_fill_port(1, 1, MIX_SIZED, 16, 4250);
+        add_fill_port(2, 1, MIX_SIZED, 10, 5500);
+        add_fill_port(3, 1, MIX_SIZED, 3, 4000);
+      end
+    endcase
+    $display(
+        "tb_tx_packer: %s: VC weights %h, port weights %h, credit back %0d cycles after the flit",
+        name, vc_weight, port_weight, ret_min);
+    measure_window(name, 4000, 30000);
+    check_max_min(name, case_count, 30000);
+    drain(name);
+    for (int s = 0; s < NSRC; s++) pace_rate[s] = 0;
+    vc_weight   = {8{8'd1}};
+    port_weight = {4{8'd1}};
   endtask
 
   // Stop the credit returns of VC 2 while it sends 60 messages of 17 slots, lower
@@ -1258,6 +1480,23 @@ module tb_tx_packer;
 
     if ($test$plusargs("read_charge")) begin
       run_read_charge();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("stream_limited")) begin
+      run_stream_limited();
+      $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
+      if (errors > 0) $fatal(1);
+      $finish;
+    end
+
+    if ($test$plusargs("fill")) begin
+      run_fill_case("one-slot VC beside four", FILL_FOUR, 400);
+      run_fill_case("one-slot VC beside two", FILL_TWO, 100);
+      run_fill_case("paced draw of eight VCs", FILL_DRAW, 200);
+      if (!SWITCH_BUILD) run_fill_case("one-slot port beside three", FILL_PORTS, 100);
       $display("tb_tx_packer: %0d checks, %0d errors", checks, errors);
       if (errors > 0) $fatal(1);
       $finish;
