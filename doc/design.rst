@@ -117,20 +117,36 @@ counter of their VC, between the ports of one VC by the counter of their port,
 and on equal counters by source number. The first grant goes to the first
 source in that order that can take a grant. The second goes to the first source
 after it that can take a second grant and whose counters are near the lowest
-backlogged ones, that is less than 16 slots of service above them at that
-lowest VC's or port's weight. The two grants of a cycle are then two messages
-from the front of the order, and a VC whose weight is low does not ride along
-with one whose weight is high. While the aligner holds at most one granted row
-that it has not fetched, the second grant may go to any source after the first,
-so that a source that cannot fill the link alone (one grant a cycle, one row a
-cycle into its queue) leaves the rest of the flit to the others. Such a grant
-is charged like any other. A second grant on one pool needs room for both at
-their largest size, and a source that can take a second grant can also take a
-first. The order is kept in registers, one bit for each pair of VCs and each
-pair of ports of one VC, so each pick is an AND-OR of the credit bits and
-registered bits. The grant registers gather the source, size, rows, VC and pool
-behind each pick, and each grant's charge is also registered on its VC's own
-bits for the counters. The pick lives in ``tbl_tx_arb_pick``.
+of the sources that could take a first grant in the last cycle, that is less
+than 32 slots of service above them at that VC's or port's weight. The two
+grants of a cycle are then two messages from the front of the order, and a VC
+whose weight is low does not ride along with one whose weight is high. A
+source that only writes its next message is not a reference, because it keeps
+its low counter (below) and no other source would be near it.
+
+The second grant may also go to the first such source, near or not, when every
+source ahead of it that can take a grant offers a message of one row and holds
+no other whole message. The first pick then has nothing more to send, so the
+second is the grant that an arbiter of one grant per cycle would make next.
+This keeps the link full beside a high-weight VC of one-slot messages, which
+would otherwise take the only grant of many cycles. A first pick of several
+rows keeps this grant back, because its next message may be whole a cycle
+later and would then find the grant room taken. While the aligner holds at
+most one granted row that it has not fetched, the second grant may go to any
+source after the first, so that a source that cannot fill the link alone (one
+grant a cycle, one row a cycle into its queue) leaves the rest of the flit to
+the others. Such grants are charged like any other. The charge of a read
+request therefore places reads in the order by their response size but does
+not cap them while the link has room, for example beside a VC of one-slot
+messages.
+
+A second grant on one pool needs room for both at their largest size, and a
+source that can take a second grant can also take a first. The order is kept
+in registers, one bit for each pair of VCs and each pair of ports of one VC,
+so each pick is an AND-OR of the credit bits and registered bits. The grant
+registers gather the source, size, rows, VC and pool behind each pick, and
+each grant's charge is also registered on its VC's own bits for the counters.
+The pick lives in ``tbl_tx_arb_pick``.
 
 Each VC has a service counter, and so has each source of a request VC in the
 endpoint, for its port within the VC. A grant adds its charge times the
@@ -148,8 +164,8 @@ inverse weight        round(32768 / w), a weight of 0 taken as 1 (32768 at weigh
 counter width         26 bits, compared by the sign of their difference
 level bound           2,097,152 (64 slots of service at weight 1) either side of the
                       service level
-near span             16 slots of service at the weight of the lowest backlogged
-                      counter
+near span             32 slots of service at the weight of the lowest counter that
+                      could take a first grant in the last cycle
 weight in force       two cycles after ``cfg_vc_weight`` or ``cfg_port_weight``
                       changes
 order lag             a grant shows in the order two cycles after it is made, a hold
@@ -231,7 +247,11 @@ directions use 99.70% of the link in the endpoint's configuration
 (``tx_packer``) and 99.87% in the switch port's (``tx_packer_switch``), and the
 weighted shares of those tests stay within 0.02 points of their targets. Streamed 64 B
 writes fill every flit with three whole writes, also once their supply is
-steady again after gaps that closed flits early.
+steady again after gaps that closed flits early. The fill cases
+(``tx_packer_fill``, ``tx_packer_switch_fill``) offer one-slot messages on a
+VC at weight 62 beside VCs of long messages kept full, and check that at least
+90% of the link is used and that every share is within 3% of its weighted
+max-min share.
 
 The commit stage builds one flit per two beats from registered inputs only. In
 the commit cycle it picks the flit type, builds slot 0, draws the credit

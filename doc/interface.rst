@@ -196,8 +196,12 @@ Signal              Dir    Width     Meaning
 ==================  =====  ========  ==============================================
 
 The link takes a message only once it has all of its beats, and arbitrates
-across the VCs with the VC weights. A stream whose ready is held low stops only
-its own VC, and only once that VC holds its cap of the shared pool.
+across the VCs with the VC weights. When the streams offer more than the link
+carries, the link is kept full, a VC that offers less than its weighted share
+gets all that it offers, and the others share the rest by weight, each share
+within 3% of that weighted max-min share. A stream
+whose ready is held low stops only its own VC, and only once that VC holds its
+cap of the shared pool.
 
 The arbitration charges each message its slots, and a read request its response
 size (one slot plus the response's data slots).
