@@ -2140,6 +2140,7 @@ module tb_endpoint;
   `include "dv/tb/tbl_tb_bridge_tests.svh"
   `include "dv/tb/tbl_tb_ep_fault_tests.svh"
   `include "dv/tb/tbl_tb_ep_class_tests.svh"
+  `include "dv/tb/tbl_tb_ep_review_tests.svh"
 
   initial begin
     int value;
@@ -2206,6 +2207,7 @@ module tb_endpoint;
       "reserved_pool_two_ports": txns = 60;
       default: if (!iso_setup() && !bridge_setup() && !fault_setup()) void'(class_setup());
     endcase
+    void'(review_setup());
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("window=%d", share_window));
@@ -2277,6 +2279,8 @@ module tb_endpoint;
   `TBL_TEST("weight_rewrite_traffic", test_fault_weight_rewrite(txns, 600))
   `TBL_TEST("four_class_writes", test_class_writes(1'b0, 32'h0101_0101))
   `TBL_TEST("four_class_writes_weighted", test_class_writes(1'b1, 32'h2010_0804))
+  `TBL_TEST("weight_port_paced_62", test_review_port_paced_62(1'b0))
+  `TBL_TEST("weight_port_paced_62_full", test_review_port_paced_62(1'b1))
   `TBL_TEST_UNKNOWN
 
 endmodule

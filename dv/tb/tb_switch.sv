@@ -1353,6 +1353,7 @@ module tb_switch;
   `include "dv/tb/tbl_tb_sw_fault_tests.svh"
   `include "dv/tb/tbl_tb_sw_share_tests.svh"
   `include "dv/tb/tbl_tb_sw_fill_tests.svh"
+  `include "dv/tb/tbl_tb_sw_review_tests.svh"
 
   initial begin
     rst_n[0] = 1'b1;
@@ -1391,6 +1392,10 @@ module tb_switch;
       "sw_uc5": window = 8000;
       "sw_share_random": watchdog = 140000;
       "sw_fill_short_w62_l400", "sw_fill_short_w62_l100": begin
+        window   = 30000;
+        watchdog = 80000;
+      end
+      "sw_share_paced_223": begin
         window   = 30000;
         watchdog = 80000;
       end
@@ -1451,6 +1456,8 @@ module tb_switch;
   `TBL_TEST("sw_share_random", test_share_random())
   `TBL_TEST("sw_fill_short_w62_l400", test_fill_short_w62_l400())
   `TBL_TEST("sw_fill_short_w62_l100", test_fill_short_w62_l100())
+  `TBL_TEST("sw_weight_255_3_17", test_review_weight_255_3_17())
+  `TBL_TEST("sw_share_paced_223", test_review_share_paced_223())
   `TBL_TEST_UNKNOWN
 
 endmodule
