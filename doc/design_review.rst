@@ -1183,8 +1183,8 @@ source and of a short lead at two rows, except the 4.97% of the VCs at weight 3
 beside one at 255, where it gives 4.76%. Share errors behind a stream-limited
 VC may therefore be larger in the RTL than in the model. With the rule, the
 model gives 99.59 and 99.24% for those inputs, and every reference case of the
-previous review within 3%. The project's testbenches were not run on the rule,
-which has not been built.
+previous review within 3%. The rule was then built with the changes given in
+the Fix column, and the covering tests were run on the built design.
 
 .. list-table::
    :header-rows: 1
@@ -1205,10 +1205,16 @@ which has not been built.
        Today's rule gives both exactly. Restricting that part of the rule to a
        first grant of one row meets this case and the others in the model.
      - high
-     - Open
-     - not written: ``sw_weight_255_3_17``, as ``sw_weight_255_3`` with 17-slot
-       messages, each share within 3% of its weighted max-min share, and the
-       same case in ``tx_packer_switch_weights``
+     - Partly. The second grant behind sources that have nothing more is
+       allowed only where each of them offers a one-row message. In the RTL
+       this case misses before and after the change, so the model is milder
+       here than the design. VC 0 gets well under what its stream carries.
+       While VC 0 writes a message it is not in the near reference, so the
+       weight-3 VCs can pair up and take its grant room. A source that is
+       writing a message is not kept in the reference. Listed as a known
+       issue.
+     - ``sw_weight_255_3_17`` (fails, listed), and
+       ``tx_packer_switch_stream_limited`` (fails, listed)
    * - R2
      - Switch, VC weights 17, 1, 63, 1, 38, 4, 2 and 223, messages of 10, 12,
        3, 5, 12, 16, 11 and 1 slots, VC 7 paced at 0.25 and VC 2 at 0.514
@@ -1219,10 +1225,10 @@ which has not been built.
        capacity against 91.68% today and 98.73% with a second grant from any
        source. Without the wider span it gives 92.32%.
      - high
-     - Open
-     - not written: ``sw_share_paced_223`` at L = 200, at least 90% of the flit
-       capacity and every share within 3% of its weighted max-min share, and
-       the same case in the packer's unit testbench
+     - Done. The span widened by the candidate's own weight is not built. The
+       near span is 32 slots of service at the reference's weight.
+     - ``sw_share_paced_223``, and ``tx_packer_fill`` and
+       ``tx_packer_switch_fill``
    * - R3
      - Endpoint, only VC 0 busy, port 0 at port weight 62 with 1-slot read
        requests charged 2 and paced at 0.57 per cycle, ports 1 to 3 with 17-,
@@ -1230,10 +1236,11 @@ which has not been built.
        the model, so the port level has the fault of the VC level, and the rule
        gives 99.52%. The drafted figures cover only the VC level.
      - medium
-     - Open
-     - not written: ``weight_port_paced_62``, at least 90% of the flit capacity
-       and every port within 3% of its weighted max-min share, and the same
-       case in the packer's unit testbench
+     - Done. The rule applies to the ports of a request VC as to the VCs.
+       At the top level this case misses on another cause, the far side's
+       shared pool filling behind VC 0, listed as a known issue.
+     - ``weight_port_paced_62`` and ``_full`` (fail, listed), and
+       ``tx_packer_fill``
    * - R4
      - ``sw_read_charge``: VC 4 is granted in every cycle and never holds a
        second whole message, so VC 0's read requests follow it in every cycle.
@@ -1243,7 +1250,9 @@ which has not been built.
        the return link, so the response-size charge no longer holds reads back
        while the forward link has room.
      - low
-     - Open
+     - Accepted. With the one-row restriction VC 0 stays at 0.5 read requests
+       a cycle. The design description says that the read charge orders reads
+       but does not cap them while the link has room.
      - ``sw_read_charge_s1`` and ``_s3``, with VC 0's rate given beside VC 4's
    * - R5
      - The last part of the rule adds a 20-wide AND-OR over the registered order
@@ -1251,7 +1260,9 @@ which has not been built.
        word of the near compare into an adder row. Review V6 still has no figure
        for the path through the second grant.
      - medium
-     - Open
+     - Done. The arbiter laid out alone meets 450 MHz at both source maps
+       (``make pnr``). In ``make synth`` its worst paths end at the near
+       registers, which miss before layout like the rest of the arbiter.
      - ``make synth``, and a unit synthesis of ``tbl_tx_arb`` at the endpoint's
        and the switch's source maps, before and after
    * - R6
@@ -1260,7 +1271,9 @@ which has not been built.
        no backlogged source today. No failing case was found at a weight change
        (0.20% and 24.76 to 24.85% in the model, against 0.19 and 24.81%).
      - low
-     - Open
+     - Done. The registers clear at reset and at a flush, and every near bit
+       is set while none is set. The checker builds its reference of the
+       one-row rule from the source queue's descriptor ports.
      - ``sw_restart_flush``, ``sw_weight_change``, ``tx_packer_weight_change``
        and the arbiter checker
    * - R7
@@ -1269,7 +1282,8 @@ which has not been built.
        the link kept full and a tolerance of 3% of each share, which the
        interface does not state. No failing case.
      - low
-     - Open
+     - Done. The interface states weighted max-min sharing with the link kept
+       full, each share within 3%.
      - none
 
 Review of the deferred idle close of the inbound bridge
@@ -1283,7 +1297,8 @@ for one burst). Header closes, reads and the one close per cycle are unchanged.
 The cases were worked by hand from the RTL and the drafted rule, and nothing
 was simulated for this review. The drafted rule was measured only in the inbound
 bridge's unit testbench, where it brings four classes of 256-byte writes to
-112.9 B per cycle at weights 1:1:1:1 and 4:8:16:32.
+112.9 B per cycle at weights 1:1:1:1 and 4:8:16:32. The rule was then built with
+the changes given in the Fix column.
 
 .. list-table::
    :header-rows: 1
@@ -1306,10 +1321,13 @@ bridge's unit testbench, where it brings four classes of 256-byte writes to
        A deferral of a few cycles (room for two up to idle 20, then room for
        one) would bound the loss.
      - medium
-     - Open
-     - not written: an ``axi_in`` case with W taken in 80% of cycles, class 0
-       saturated and one class-1 write answered within the stated bound, then
-       ``CLASS_LIMIT[1]`` at 1 with two ports alternating class-1 writes
+     - Done. Room for one burst is enough after 31 idle cycles while headers
+       wait for write-data room, and after 255 in any case. The bound is
+       stated in the interface. The ``CLASS_LIMIT[1]`` half of the case is not
+       tested.
+     - ``axi_in_four_class_writes``, whose third phase takes W in 80% of
+       cycles and checks that one idle write beside a three-class stream is
+       issued within the bound
    * - S2
      - Ports 0 to 3 of class 0 each leave an idle write burst while class 1
        keeps the write data queue busy. The idle bursts now stay in all four
@@ -1320,7 +1338,8 @@ bridge's unit testbench, where it brings four classes of 256-byte writes to
        1 has 16 sources on four places. Preferring a burst idle for 16 cycles or
        more as the one to close would avoid both.
      - medium
-     - Open
+     - Done. A new source takes a free place, then a place whose burst has
+       been idle for 16 cycles or more, then the next place in turn.
      - ``uc1_random_l200``, ``uc1_random_l200_s2``, ``review_hbm_merge``,
        ``write_four_ports_alternate``, and the rates of ``axi_in`` for four
        classes in runs of three and four ports of one class alternating
@@ -1334,7 +1353,9 @@ bridge's unit testbench, where it brings four classes of 256-byte writes to
        4:8:16:32 the waiting slots in the unit testbench still grow by 120 in
        20,000 cycles.
      - medium
-     - Open
+     - Done. The top-level tests of four classes at L = 100 pass at both
+       weight sets. At 4:8:16:32 the far side still writes VC 3 slightly
+       slower than it arrives, listed as a known issue.
      - ``weight_vcs_at_peer_l100``, ``weight_ratio_vcs``, a top-level test of
        four classes of saturated 256-byte writes at L = 100, at reset weights
        and 4:8:16:32 (at least 90% of the flit capacity), and
@@ -1345,6 +1366,8 @@ bridge's unit testbench, where it brings four classes of 256-byte writes to
        catch a wrong timer rule, and the cover point of the 255-cycle fallback
        fires in no drafted test except the one of S1.
      - low
-     - Open
+     - Done. The checker asserts the timer rule (``a_idle_close``) and counts
+       the closes that used the fallback, which the unit test's phase with W
+       taken in 80% of cycles reaches.
      - the bridge checker, with an assertion of the timer rule itself and of
        the bound, and the ``axi_in`` case of S1
