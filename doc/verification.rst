@@ -298,8 +298,15 @@ Test                  What it checks
                       drops, and the HBM model's data and per-ID order
 ``tx_packer``         every message once, intact and in source order; kinds and
                       pool bits; no pool or cap exceeded, including two grants on
-                      one pool; packing of streamed 64-byte writes; weighted shares
-``tx_packer_switch``  the same in the switch build, with one source per VC
+                      one pool; packing of streamed 64-byte writes; weighted shares.
+                      Its ``fill`` case runs a weight-62 VC and a weight-62 port
+                      of paced one-slot messages beside long ones, and a paced
+                      draw of eight VCs, each against 90% of the link and the
+                      weighted max-min shares
+``tx_packer_switch``  the same in the switch build, with one source per VC. Its
+                      ``stream_limited`` case runs VC 0 at 255 beside seven VCs at
+                      3, all with 17-slot messages, and VC 0 must get 97% of what
+                      its stream carries
 ``replay``            flit choice order, slot 0, CRC, go-back-N on NAK and timeout,
                       retry limit, first data flit lost after initialization
 ``rx_unit``           alignment on the start-of-flit bit, CRC errors, duplicates,
@@ -331,7 +338,14 @@ Test                  What it checks
                       ``four_class_writes`` case saturates the link with 256-byte
                       writes of four classes, and the request slots waiting in
                       the receive buffer may grow by at most the 256 reserved
-                      slots of the request VCs over 20,000 cycles
+                      slots of the request VCs over 20,000 cycles. It runs at
+                      reset weights and at 4:8:16:32, then with HBM taking W beats
+                      in 80% of cycles, where one idle write beside a three-class
+                      stream must be issued within 31 + 3 x 16 + 64 cycles. Its
+                      ``read_order`` case holds one read class with 24 reads of
+                      256 bytes on each of four source ports, releases it, and
+                      checks that the first read comes from port 0 and that every
+                      change of port goes to the next port in index order
 ``apb_regs``          reset values, access types, W1C, every interrupt source,
                       counters
 ====================  =============================================================
@@ -1293,6 +1307,8 @@ Test                           Scenario and checks
                                VCs 1 to 7 at 3, 10,000 cycles: VC 0 gets what its stream
                                carries, and the others split the rest equally (66.67 and
                                4.76% at the full link)
+``sw_weight_255_3_17``         the same with 17-slot messages, which one stream carries at
+                               17/3 slots a cycle
 ``sw_weight_change``           the traffic of ``sw_weight_255_3`` for 12,000 cycles, then
                                ``VC_WEIGHT_LO`` 0x01010101 and ``VC_WEIGHT_HI`` 0x80808080
                                written under it. The window of 60,000 cycles opens 2L + 100
@@ -1400,6 +1416,45 @@ Test                       L    VCs   Weights  Lengths  Paced VCs (weight, slots
                                                         0.646)
 ``sw_share_random_s36``    200  8     6-248    1-14     VC 3 (248, 1.232)
 =========================  ===  ====  =======  =======  ===========================
+
+Link fill beside short messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests fix a stimulus of the same kind by hand, measure 30,000 cycles
+after 4,000, and check at least 90% of the flit capacity and every share
+within 3% of its weighted max-min share, with the messages checked in order
+and whole.
+
+==========================  ======================================================
+Test                        Stimulus
+==========================  ======================================================
+``sw_fill_short_w62_l400``  the draw of ``sw_share_random_s4`` fixed: L = 400,
+                            ``VC_WEIGHT_LO`` 0x01010D01, ``VC_WEIGHT_HI``
+                            0x0102013E, VC 4 one-slot write responses paced at 0.57
+                            a cycle with at most four waiting, VC 1 17-slot write
+                            requests paced at 0.383 slots a cycle, VCs 0, 6 and 2
+                            with 11-, 9- and 4-slot messages kept full
+``sw_fill_short_w62_l100``  L = 100, weights at reset except VC 4 at 62, VC 4 as
+                            above, VCs 0 and 2 with 11- and 4-slot write requests
+                            kept full
+``sw_share_paced_223``      L = 200, VC weights 17, 1, 63, 1, 38, 4, 2, 223,
+                            messages of 10, 12, 3, 5, 12, 16, 11 and 1 slots, VC 7
+                            paced at 0.25 and VC 2 at 0.514 slots a cycle, the
+                            others kept full
+==========================  ======================================================
+
+The endpoint has tests of the same kind. ``four_class_writes_l100`` runs two
+endpoints at L = 100 with ports 0 to 3 of instance 0 each keeping eight 256-byte
+writes queued, port p on class p, and HBM 1 taking every beat at once. It
+checks at least 90% of the flit capacity from 0 to 1, the memory contents and
+every B response. ``four_class_writes_w4_8_16_32_l100`` does the same with
+``VC_WEIGHT_LO`` 0x20100804 and checks each VC's share within 3% of its
+weight's. ``weight_port_paced_62`` keeps VC 0 alone busy, with ``PORT_WEIGHT``
+0x0101013E: port 0 sends 16-byte reads paced at 0.57 a cycle, ports 1 to 3
+keep 17-, 11- and 4-slot writes queued, and it checks at least 90% of the flit
+capacity and each port's share of the charge within 3% of its weighted
+max-min share. ``weight_port_paced_62_full`` writes full 64-byte beats
+(17-, 9- and 5-slot messages).
 
 Test runs in CI
 ---------------
