@@ -110,63 +110,69 @@ link.
 
 | Figure | Target | Measured |
 |---|---|---|
-| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 92.67 / 92.70%, 92.99 / 93.85% |
-| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 88.71 / 90.43%, 90.00 / 91.59% (the first below 90% before rounding) |
-| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 87.36 / 87.59%, 86.93 / 87.53% |
-| the same traffic at L = 400 in the credit and replay-sizing tests (`uc5_credit_l400`, `review_replay_sizing`) | >= 90% | 87.36 / 87.59%, 88.74 / 85.74% |
-| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 87.78 / 90.12% (90.26 / 90.05% with fixed classes) |
-| flit capacity used, saturated 256 B writes of four ports, weights 1:1:2:4 (`uc4_weights_writes`) | none in this test | 92.38% |
+| flit capacity used, random 64-256 B traffic, L = 200, two seeds (`uc1_random_l200`, `_s2`) | >= 90% | 91.51 / 93.00%, 93.68 / 94.46% |
+| the same at L = 300 (`uc1_random_l300`, `_s2`) | >= 90% | 88.53 / 87.82%, 90.17 / 89.22% |
+| the same at L = 400 (`uc1_random_l400`, `_s2`) | >= 90% | 87.12 / 88.09%, 90.13 / 88.97% |
+| the same traffic at L = 400 in the credit and replay-sizing tests (`uc5_credit_l400`, `review_replay_sizing`) | >= 90% | 87.12 / 88.09%, 86.26 / 90.27% |
+| the same with IDs changing class every 3 requests, L = 300 (`uc1_class_change`) | >= 90% | 89.60 / 92.18% (89.61 / 89.22% with fixed classes) |
+| flit capacity used, saturated 256 B writes of four ports, weights 1:1:2:4 (`uc4_weights_writes`) | none in this test | 98.20% |
 | link capacity of streamed 64 B writes (`uc1_stream64`) | >= 90% | 93.55 / 93.55% |
 | flits with three streamed 64 B writes (`uc1_stream64`) | >= 95% | 100.0 / 100.0% |
 | link capacity of streamed 64 B writes merged at the HBM port, 0->1 (`review_hbm_merge`) | >= 90% | 89.64% |
 | flits with three streamed 64 B writes, 0->1 (`review_hbm_merge`) | >= 95% | 100.0% |
-| return link capacity used by the read responses of the streamed 64 B reads, 1->0 (`review_hbm_merge`) | >= 90% | 92.86% |
+| return link capacity used by the read responses of the streamed 64 B reads, 1->0 (`review_hbm_merge`) | >= 90% | 92.80% |
 | return link used by reads of one size from four ports of one class, 64, 128 and 256 B, L = 200 (`read_stream_*_four_ports`) | >= 90% | 99.80, 79.94, 75.56% |
 | the same from one port (`read_stream_64`, `_128`, `_256`) | >= 90% | 28.74, 45.63, 42.10% |
 | the same, one port of unmerged 64 B reads (`read_unmerged_one_port`) | >= 90% | 18.67% |
 | link used by writes of four ports of one class that alternate message by message (`write_four_ports_alternate`) | >= 90% | 83.07% |
-| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 78.55 / 72.89% (go-back-N ceiling 82.64%) |
-| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 61.72 / 58.33% (ceiling 70.42%) |
-| shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 97.43 to 103.72%, 98.97 to 101.09% |
-| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 92.05 to 101.05%, 95.34 to 99.57% |
-| shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 99.09 to 106.71% |
-| agreement of the two unstalled runs that set the fair share (`uc3_hbm_stall_l200`, `_l400`, `uc3_rready_l200`, `_l400`, `class_stall_isolation`) | within 1 point | 2.15, 1.86, 2.53, 1.35, 2.26 points |
+| payload carrying new messages, lossy channel, L = 200 (`uc2_lossy_l200`) | >= 85% | 77.82 / 75.22% (go-back-N ceiling 82.64%) |
+| the same at L = 400 (`uc2_lossy_l400`) | >= 85% | 61.01 / 59.52% (ceiling 70.42%) |
+| shares of the other ports and VCs with one port's RREADY low, L = 200 and 400 (`uc3_rready_l200`, `_l400`) | >= 95% | 98.30 to 102.52%, 99.10 to 101.11% |
+| shares of the other ports and VCs with one class stalled at HBM (`uc3_hbm_stall_l200`, `_l400`) | >= 95% | 92.14 to 104.28%, 93.18 to 101.47% |
+| shares of the other classes, class 0 stalled at HBM with `CLASS_LIMIT` 4 (`class_stall_isolation`) | >= 95% | 99.29 to 105.12% |
+| agreement of the two unstalled runs that set the fair share (`uc3_hbm_stall_l200`, `_l400`, `uc3_rready_l200`, `_l400`, `class_stall_isolation`) | within 1 point | 3.88, 1.85, 2.08, 0.86, 0.71 points |
 | stalled VC's peak against its cap of 2,048 plus 64 reserved (`uc3_hbm_stall_l200`, `_l400`) | <= 2,112 | 2,091 |
 | port shares of saturated 256 B writes, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_writes`, `_l200`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
-| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.49 to 12.50, 25.00, 50.00 to 50.01% |
-| the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 25.00, 50.00% |
-| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 568 to 649 reads or writes per port in 10,000 cycles |
-| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.03 to 0.18% |
-| freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 248 cycles |
+| port shares of saturated 256 B reads, weights 1:1:2:4, L = 400 and 200 (`uc4_weights_reads`, `_l200`) | within 3% of its weight | 12.50, 12.50, 24.99 to 25.00, 49.99 to 50.00% |
+| the same with the responder's own `PORT_WEIGHT` at 4:2:1:1 (`uc4_weights_reads_mixed`) | within 3% of its weight | 12.50, 12.50, 25.01, 50.00% |
+| other classes with class 0 stalled at HBM and `CLASS_LIMIT` at reset (`class_stall_staging`) | keep going | 585 to 637 reads or writes per port in 10,000 cycles |
+| standalone credit flits, bidirectional saturation (`uc5_credit_l200`, `_l400`) | <= 1% | 0.12 to 0.30% |
+| freed slot to credit at the sender, L = 200 (`uc5_credit_l200`) | <= 264 cycles | 249 cycles |
 | the same at L = 400 (`uc5_credit_l400`) | <= 464 cycles | 449 cycles |
-| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 99.12 / 99.37% in Verilator, 99.06 / 98.95% in the house simulator |
-| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 98.80 / 98.98% |
+| flit capacity used, switch build, L = 200 (`sw_uc1_l200`) | >= 90% | 99.12 / 99.37% in Verilator, 98.98 / 99.30% in the house simulator |
+| the same at L = 400 (`sw_uc1_l400`) | >= 90% | 99.08 / 99.15% |
 | payload carrying new messages, switch build, lossy channel (`sw_uc2_lossy_l200`) | >= 85% | 74.34 / 72.42% |
-| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.34 to 102.30% |
-| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.59, 25.19, 49.78% |
-| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.15 to 0.30%, 249 cycles |
-| VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 25.00% |
+| request and response VCs' fair share with one stream's ready low, switch build (`sw_uc3_ready_low`) | >= 95% | 95.40 to 102.30% |
+| VC shares of the switch build, weights 1:1:2:4, 100,000 cycles (`sw_uc4_weights`) | within 3% of its weight | 12.44, 12.60, 25.18, 49.78% |
+| standalone credit flits and freed slot to credit, switch build (`sw_uc5_credit`) | <= 1%, <= 264 cycles | 0.20 to 0.25%, 249 cycles |
+| VC shares with one VC at weight 0 and three at weight 1, switch build (`sw_weight_zero_vc2`, `_vc1`, `_vc6`) | 25% each, within 3% of it | 24.98 to 25.02% |
 | VC shares at weights 100:200:50:25, 10-slot messages, switch build (`sw_weight_100_200_50_25`) | 26.67, 53.33, 13.33, 6.67% | 26.66, 53.32, 13.35, 6.67% |
-| VC shares at weights 3:2, 10-slot messages, switch build (`sw_weight_3_2`) | 60, 40% | 59.99, 40.01% |
-| VC shares, VC 0 at weight 255 and seven VCs at 3, switch build (`sw_weight_255_3`) | 66.85% (what its stream carries), 4.74% each | 66.30%, 4.81% each |
-| the same after a weight change to 1, 1, 1, 1, 128, 128, 128, 128 under traffic (`sw_weight_change`) | 0.194% each, 24.81% each | 0.191 to 0.194%, 24.81% |
-| VC 4's share of the charge beside one-slot read requests on VC 0 charged their response size, switch build (`sw_read_charge_s1`, `_s3`) | half of the charge or all its stream gives | 1.000 messages a cycle, all its stream gives |
-| VC shares at the far side, VC weights 4:8:16:32, L = 100 (`weight_vcs_at_peer_l100`) | 6.67, 13.33, 26.67, 53.33% | 7.17, 14.40, 28.93, 49.51% |
-| the same at the requester, L = 20 (`weight_ratio_vcs`) | 6.67, 13.33, 26.67, 53.33% | 7.39, 14.51, 28.70, 49.39% |
-| write data per cycle at HBM, four classes of saturated 256 B writes, inbound bridge alone (`axi_in_four_class_writes`) | the link's 112.9 B | 95.5 B |
+| VC shares at weights 3:2, 10-slot messages, switch build (`sw_weight_3_2`) | 60, 40% | 60.00, 40.00% |
+| VC shares, VC 0 at weight 255 and seven VCs at 3, switch build (`sw_weight_255_3`) | 66.85% (what its stream carries), 4.74% each | 66.27%, 4.81 to 4.82% each |
+| the same after a weight change to 1, 1, 1, 1, 128, 128, 128, 128 under traffic (`sw_weight_change`) | 0.194% each, 24.81% each | 0.191 to 0.196%, 24.80 to 24.82% |
+| VC 4's share of the charge beside one-slot read requests on VC 0 charged their response size, switch build (`sw_read_charge_s1`, `_s3`) | half of the charge or all its stream gives | 1.000 messages a cycle, all its stream gives; VC 0 0.500 read requests a cycle |
+| VC shares at the far side, VC weights 4:8:16:32, L = 100 (`weight_vcs_at_peer_l100`) | 6.67, 13.33, 26.67, 53.33% | 7.10, 14.18, 28.46, 50.26% |
+| the same at the requester, L = 20 (`weight_ratio_vcs`) | 6.67, 13.33, 26.67, 53.33% | 7.20, 14.42, 28.86, 49.52% |
+| write data per cycle at HBM, four classes of saturated 256 B writes, inbound bridge alone (`axi_in_four_class_writes`) | the link's 112.9 B | 112.9 B at reset weights and at 4:8:16:32 |
 | flit capacity used, VC 0 at weight 128 and VC 1 at 1, 5-slot messages, switch build (`sw_weight_128_1_fill`) | >= 90% | 99.80% |
-| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on 6 of 7 seeds, missed on `_s4` |
-| flit capacity used in the same tests | >= 90% | 86.48 to 99.81%, missed on `_s4` |
+| VC shares at weights of 1 to 255 and message lengths of 1 to 17 slots drawn from a seed, 4 to 8 VCs, switch build (`sw_share_random_s1` to `_s6`, `_s36`) | within 3% of the weighted max-min share | met on all 7 seeds |
+| flit capacity used beside a paced weight-62 VC of one-slot messages, switch build, L = 400 and 100 (`sw_fill_short_w62_l400`, `_l100`) | >= 90%, each share within 3% of its weighted max-min share | 98.34%, 93.51%, every share met |
+| the same with a paced weight-223 VC in a fixed draw of eight VCs, L = 200 (`sw_share_paced_223`) | >= 90%, each share within 3% | 95.02%, every share met |
+| VC 0's share at weight 255 beside seven VCs at 3, 17-slot messages, switch build (`sw_weight_255_3_17`) | 81.74% (what its stream carries) | 57.72% |
+| flit capacity used, four classes of saturated 256 B writes, L = 100, VC weights at reset and 4:8:16:32 (`four_class_writes_l100`, `four_class_writes_w4_8_16_32_l100`) | >= 90% | 99.80% (112.7 B a cycle at HBM), 96.76% (107.3 B) |
+| VC shares in the second of those (`four_class_writes_w4_8_16_32_l100`) | within 3% of its weight | 6.80, 13.50, 26.99, 52.71% |
+| flit capacity used with port 0 at weight 62 sending paced 16 B reads beside three ports of writes on one VC (`weight_port_paced_62`, `_full`) | >= 90% | 52.03%, 60.58% |
+| flit capacity used in the same tests | >= 90% | 98.19 to 99.81% |
 | malformed messages, each followed by a good one: count, delivery, credit (`sw_malformed_*`, `rx_frame_malformed*`) | CNT_PROTOCOL 1, nothing of it delivered, the good one intact, slots credited | met in all four cases |
-| port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.01% |
-| port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.67, 13.34, 26.67, 53.32% |
-| read responses per cycle, 64 B reads of one class, inbound bridge alone (`axi_in`) | 1.5 | 1.463 in Verilator, 1.472 in the house simulator |
-| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 26 killed, 4 waived (M07, M25, M26, M45) |
+| port shares with port 0 at weight 0 and three ports at 1, 128 B writes (`weight_zero_port`) | 25% each, within 3% of it | 24.99 to 25.00% |
+| port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.68, 13.34, 26.65, 53.32% |
+| read responses per cycle, 64 B reads of one class, inbound bridge alone (`axi_in`) | 1.5 | 1.487 in Verilator, 1.485 in the house simulator |
+| mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
 | lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.4% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -217.4 ps, -163.4 ps |
-| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +145 ps, +45 ps |
-| registers, macros, area with macros, endpoint (`make synth`) | | 396,663, 232, 637,500 um2 |
-| the same, switch port (`make synth`) | | 179,488, 64, 285,632 um2 |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -142.1 ps, -336.2 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +102 ps, +18 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | 396,712, 232, 636,013 um2 |
+| the same, switch port (`make synth`) | 179,496, 64, 285,757 um2 |
 | units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 32 of the 38 units pass; 4 miss timing and 2 do not finish routing |
 
 Every data, order and response check of the top-level tests passes, with and
@@ -185,19 +191,13 @@ them without failing. Their figures are those of the measured results above.
 
 - Use case 1 misses 90% of the flit capacity at L = 300 and 400
   (`uc1_random_l300`, `_s2`, `uc1_random_l400`, `_s2`; the same traffic in
-  `uc5_credit_l400` and `review_replay_sizing`) and with classes that change
-  every three requests at L = 300 (`uc1_class_change`, where fixed classes
-  meet it); L = 200 meets it. The slot monitor charges the empty
+  `uc5_credit_l400` and `review_replay_sizing`) and at L = 300 with classes
+  that change every three requests and with fixed classes
+  (`uc1_class_change`); L = 200 meets it. The slot monitor charges the empty
   slots to the emit, fetch and grant stages. Streamed 64 B writes miss 90% on
   0->1 (`review_hbm_merge`). `uc1_class_change` and `review_hbm_merge` met
   their targets before the service-counter arbiter and the four-row source
   stage were built together. Not analysed.
-- `lossy_sync_corrupt` fails with the service-counter arbiter and the
-  four-row source stage together (each alone passes): the testbench's sum of
-  the credit that instance 0 has reported on VC 1 pool 1 passes the slots it
-  freed by about one wrap of the 13-bit sync field, just after the freed
-  count passes 8,192. Every data, order and end-of-test credit-view check
-  passes. Not analysed.
 - Payload carrying new messages on the lossy channel misses 85% at L = 200
   and 400 (`uc2_lossy_l200`, `_l400`) and in the switch build
   (`sw_uc2_lossy_l200`). Go-back-N at the channel's loss rate bounds it below
@@ -205,22 +205,29 @@ them without failing. Their figures are those of the measured results above.
 - With one class stalled at HBM, some shares of the other ports and VCs are
   below 95% of their fair shares (`uc3_hbm_stall_l200`, `_l400`). The fair
   share is taken from two unstalled runs of the same request streams, which
-  must agree within one point and do not in `uc3_hbm_stall_l200`, `_l400`,
-  `uc3_rready_l200`, `_l400` and `class_stall_isolation`, so all five fail
-  that check although the last three meet every share.
-- Beside a high-weight VC of one-slot messages the arbiter withholds the
-  second grant of a cycle from the low-weight VCs, so the link runs below 90%
-  while their messages wait (`sw_share_random_s4`). The second grant goes
-  only to a source within 16 slots of service of the lowest backlogged
-  counter at that counter's weight, or while the aligner holds at most one
-  granted row.
-- Weighted VC shares at the endpoint's far side miss at weights 4:8:16:32
-  (`weight_vcs_at_peer_l100`, and at the requester `weight_ratio_vcs`). The
-  inbound bridge writes four classes of saturated 256 B writes below the
-  link's rate (`axi_in_four_class_writes`), because a header that closes its
-  source's full burst waits for room in the two-burst write data queue and
-  the parser then leaves its VC, so the far side's shared pool runs full and
-  the link waits for VC 3's credit.
+  must agree within one point and do not in `uc3_hbm_stall_l200`, `_l400`
+  and `uc3_rready_l200`, so all three fail that check although the last
+  meets every share.
+- A VC at weight 255 beside seven at 3, all with 17-slot messages, gets far
+  less than its stream carries and the weight-3 VCs far more
+  (`sw_weight_255_3_17`, and `tx_packer_switch_stream_limited` in the packer
+  testbench). This missed before the second-grant rule was changed too.
+  While the heavy VC writes a message it is not in the near reference, so
+  the light VCs pair up on the second grant and take its grant room. With
+  10-slot messages (`sw_weight_255_3`) the shares are met.
+- Weighted VC shares at weights 4:8:16:32 miss at the endpoint's far side
+  and at the requester (`weight_vcs_at_peer_l100`, `weight_ratio_vcs`). The
+  inbound bridge now writes four classes at the link's rate in its own
+  testbench, and the four-class tests at L = 100 meet 90% and their shares,
+  but in the order that the transmit arbiter now sends, the far side writes
+  VC 3 slower than it arrives. Its shared pool then runs full behind VC 3 and
+  the link waits for VC 3's credit. Not analysed further.
+- With one port at weight 62 sending paced 16-byte reads beside three ports
+  of writes on one request VC, the link runs far below 90% and the read port
+  far below its share (`weight_port_paced_62`, `_full`). The far side's
+  shared pool fills behind VC 0, so the link waits for credit and the reads
+  wait behind the writes. The port-level second-grant rule meets this case
+  in the packer testbench, where credit does not run out.
 - One class of 128 B or 256 B reads from four ports fills less than 90% of
   the return link (`read_stream_128_four_ports`, `_256_four_ports`), because
   a response source takes one row per cycle. The second row lane of response
@@ -257,13 +264,8 @@ them without failing. Their figures are those of the measured results above.
   estimate of about 6,400 s there, within CI's two hours by a small margin.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
-- Four mutants survive and are waived with their reasons, not proved, and the
-  limit of waived mutants was raised from two to four for them, against the
-  requirements' two. M07, M25 and M26 are reset values of registers read
-  only under a valid or pick bit; the one-step induction of M26's miter
-  fails on the service-counter arbiter. M45 changes which port of a
-  read-response class is tried first; the `axi_in` unit test checks the
-  ports' shares but not the order within a round, so it does not see it.
+- M07 and M25, reset values of registers read only under a valid bit,
+  survive and are waived with their reasons, not proved.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
   rule alone produced no counterexample, and the split of a flit's two beats is
   modelled as a lost flit.
