@@ -90,12 +90,11 @@ The endpoint testbench runs each test from an initial block of its own. The
 Verilator models are compiled at `-O1`, and the house simulator runs every
 unit test and a set of top-level tests (`doc/verification.rst` lists the
 top-level tests it leaves to Verilator, with the reason). On a clean clone on
-8 cores, `make test` ran 180 test runs in 1,544 s wall and 11,135 s of CPU,
-4,597 s of it building, and `make lint` took 27 s. With `make formal` (about
-170 s of CPU) and `make mutants` (about 1,300 s of CPU, both measured once on
-8 cores before) the six steps need about 12,700 s of CPU, which gives an
-estimate of about 6,400 s on a 2-core machine against CI's two hours. The 2-core time
-has not been measured.
+8 cores, `.ci/run` passed in 1,426 s. Its `make test` ran 193 test runs in
+882 s wall and 6,393 s of CPU, 2,127 s of it building, `make lint` took 17 s,
+`make formal` 51 s of CPU and `make mutants` 821 s of CPU. The six steps need
+about 7,300 s of CPU, which gives an estimate of about 3,700 s on a 2-core
+machine against CI's two hours. The 2-core time has not been measured.
 
 ## Measured results
 
@@ -261,7 +260,7 @@ them without failing. Their figures are those of the measured results above.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
-  estimate of about 6,400 s there, within CI's two hours by a small margin.
+  estimate of about 3,700 s there, within CI's two hours.
 - The gate-level checks of the synthesized endpoint (a short top-level test,
   and leaving reset from X with every control output known) are not built.
 - M07 and M25, reset values of registers read only under a valid bit,
