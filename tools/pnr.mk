@@ -4,7 +4,10 @@
 LAYOUT_EXE ?= $(shell command -v laypnr)
 EQUIV ?= eqcheck
 PNR_DIR ?= $(BUILD_DIR)/pnr
-PNR_CORES ?= $(shell nproc)
+# Units run side by side, two cores each, one at a time on a machine of
+# fewer than four cores
+PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n >= 4 ? n / 2 : 1 )))
+PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n / $(PNR_JOBS) > 0 ? n / $(PNR_JOBS) : 1 )))
 PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -24,28 +27,34 @@ PNR_FLOW_MAKE := $(MAKE)
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || true; \
-	done
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time, $(PNR_CORES) cores each"
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I UNIT \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=UNIT PNR_CORES=$(PNR_CORES) || true
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) --units syn/pnr/units.txt
 
 # One unit: synthesis, the stock flow, timing per corner and equivalence
 # The unit's row gives its build, module, utilization and parameter values,
 # which go to synthesis and to the equivalence reference alike. A module of
 # syn/pnr (a unit tied as its build ties it) is read after the build's files.
-# A word effort=LEVEL in the row sets the synthesis effort, medium if none.
+# A word effort=LEVEL in the row sets the synthesis effort, medium if none,
+# and a word flow.NAME=VALUE sets the flow variable NAME for that unit alone
+# (a comma in VALUE stands for a space).
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
 	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
 	test -n "$$row" || { echo "pnr: $$unit is not in syn/pnr/units.txt"; exit 1; }; \
 	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; \
-	effort=medium; parameters=; for word in "$$@"; do case $$word in \
-	  effort=*) effort=$${word#effort=};; *) parameters="$$parameters $$word";; esac; done; \
+	effort=medium; parameters=; settings=; for word in "$$@"; do case $$word in \
+	  effort=*) effort=$${word#effort=};; \
+	  flow.*=*) settings="$$settings $$word";; \
+	  *) parameters="$$parameters $$word";; esac; done; \
 	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
 	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
-	echo "$$build $$module $$utilization effort=$$effort$$parameters" > $$out/unit.txt; \
+	echo "$$build $$module $$utilization effort=$$effort$$parameters$$settings" > $$out/unit.txt; \
 	files=$$out/files.f; cp rtl/$$build.f $$files; \
+	for word in $$settings; do word=$${word#flow.}; \
+	  echo "export $${word%%=*} = $$(echo $${word#*=} | tr , ' ')"; done > $$out/settings.mk; \
 	test ! -f syn/pnr/$$module.v || echo syn/pnr/$$module.v >> $$files; \
 	step() { now=$$(date +%s); \
 	  test -z "$$step_name" || echo "$$step_name $$((now - step_start))" >> $$out/times.txt; \
@@ -57,7 +66,8 @@ pnr-unit:
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$out/flow \
 	  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) \
 	  PNR_MODULE=$$module PNR_NETLIST=$$out/syn/$$module.v \
-	  PNR_SDC=$(CURDIR)/syn/$$build.sdc PNR_UTILIZATION=$$utilization"; \
+	  PNR_SDC=$(CURDIR)/syn/$$build.sdc PNR_UTILIZATION=$$utilization \
+	  PNR_SETTINGS=$$out/settings.mk"; \
 	step "place and route"; \
 	$$flow > $$out/flow.log 2>&1; \
 	step "timing per corner"; \
