@@ -38,3 +38,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Settings of this unit alone, from the flow.NAME=VALUE words of its row
+-include $(PNR_SETTINGS)
