@@ -55,3 +55,4 @@ rtl/bridge/tbl_axi_in_rsp_row.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v
+rtl/bridge/tbl_axi_out_emit.v

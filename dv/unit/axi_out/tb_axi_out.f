@@ -8,6 +8,7 @@ rtl/bridge/tbl_axi_out_rdreq.v
 rtl/bridge/tbl_axi_out_wrreq.v
 rtl/bridge/tbl_axi_out_rtrk.v
 rtl/bridge/tbl_axi_out_wtrk.v
+rtl/bridge/tbl_axi_out_emit.v
 rtl/bridge/tbl_axi_out_port.v
 rtl/bridge/tbl_axi_out_rsp_scan.v
 rtl/bridge/tbl_axi_out_rsp_parse.v
