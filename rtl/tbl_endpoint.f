@@ -56,3 +56,4 @@ rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v
 rtl/bridge/tbl_axi_out_emit.v
+rtl/bridge/tbl_axi_out_cpl_steer.v

@@ -103,20 +103,30 @@ module tbl_axi_out (
       .sg_cpl_resp  (sg_cpl_resp)
   );
 
+  // Completion steering
+  wire [31:0] port_rc_valid;
+  wire [31:0] port_wc_valid;
+
+  tbl_axi_out_cpl_steer u_cpl_steer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sg_cpl_rd    (sg_cpl_rd),
+      .sg_cpl_wr    (sg_cpl_wr),
+      .sg_cpl_port  (sg_cpl_port),
+      .port_rc_valid(port_rc_valid),
+      .port_wc_valid(port_wc_valid)
+  );
+
   // AXI ports; port p feeds sources 4p..4p+3
   genvar p;
   generate
     for (p = 0; p < 4; p = p + 1) begin : g_port
-      reg [7:0] lane_here;
-      reg [63:0] lane_rd_tag;
-      integer l;
+      wire [63:0] lane_rd_tag;
 
-      // Pick the completion lanes of this port
-      always @(*) begin
-        for (l = 0; l < 8; l = l + 1) begin
-          lane_here[l] = (sg_cpl_port[2*l+:2] == p);
-          lane_rd_tag[8*l+:8] = sg_cpl_tag[80*p+10*l+:8];
-        end
+      // Take the read tags of this port's lanes
+      genvar l;
+      for (l = 0; l < 8; l = l + 1) begin : g_lane
+        assign lane_rd_tag[8*l+:8] = sg_cpl_tag[80*p+10*l+:8];
       end
 
       tbl_axi_out_port #(
@@ -169,10 +179,10 @@ module tbl_axi_out (
           .rw_valid     (sg_bank_valid[4*p+:4]),
           .rw_tag       (sg_bank_tag[32*p+:32]),
           .rw_data      (sg_bank_data[2048*p+:2048]),
-          .rc_valid     (sg_cpl_rd & lane_here),
+          .rc_valid     (port_rc_valid[8*p+:8]),
           .rc_tag       (lane_rd_tag),
           .rc_resp      (sg_cpl_resp),
-          .wc_valid     (sg_cpl_wr & lane_here),
+          .wc_valid     (port_wc_valid[8*p+:8]),
           .wc_tag       (sg_cpl_tag[80*p+:80]),
           .wc_resp      (sg_cpl_resp)
       );

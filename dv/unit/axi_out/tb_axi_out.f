@@ -15,6 +15,7 @@ rtl/bridge/tbl_axi_out_rsp_parse.v
 rtl/bridge/tbl_axi_out_rsp_bank.v
 rtl/bridge/tbl_axi_out_rsp_free.v
 rtl/bridge/tbl_axi_out_rsp.v
+rtl/bridge/tbl_axi_out_cpl_steer.v
 rtl/bridge/tbl_axi_out.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
