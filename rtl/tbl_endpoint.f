@@ -55,5 +55,7 @@ rtl/bridge/tbl_axi_in_rsp_row.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v
+rtl/link/tbl_tx_slot_map.v
 rtl/bridge/tbl_axi_out_emit.v
 rtl/bridge/tbl_axi_out_cpl_steer.v
+rtl/link/tbl_tx_packer_glue.v

@@ -25,3 +25,5 @@ rtl/link/tbl_link.v
 rtl/switch/tbl_sw_egress.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_switch_port.v
+rtl/link/tbl_tx_slot_map.v
+rtl/link/tbl_tx_packer_glue.v

@@ -106,11 +106,18 @@ module tbl_tx_packer #(
   wire lead_short;
   wire [NSRC-1:0] desc_open;
 
-  // Row slot s of source q sits in bank (s + q) mod NB at row q * BANK_ROWS + s / NB,
-  // so consecutive rows of a source fall in different banks. The row store takes
-  // staged rows in two lanes per source, lane 0 for the even banks and lane 1
-  // for the odd ones. An even slot of source q is in a bank of the parity of q.
-  localparam integer ROW_PAD = AW - SLOT_W + BANK_W;
+  // The row store takes staged rows in two lanes per source, lane 0 for the
+  // even banks and lane 1 for the odd ones. An even slot of source q is in a
+  // bank of the parity of q.
+  wire [NSRC*SLOT_W-1:0] even_slot;
+  wire [NSRC*SLOT_W-1:0] odd_slot;
+  wire [NSRC*SLOT_W-1:0] head_slot;
+  wire [NSRC*SLOT_W-1:0] next_slot;
+  wire [NSRC*SLOT_W-1:0] next2_slot;
+  wire [NSRC*BANK_W-1:0] even_bank;
+  wire [NSRC*AW-1:0] even_addr;
+  wire [NSRC*BANK_W-1:0] odd_bank;
+  wire [NSRC*AW-1:0] odd_addr;
 
   // Source queues
   genvar gs;
@@ -120,16 +127,6 @@ module tbl_tx_packer #(
       wire [1:0] slot_take;
       wire [1023:0] even_row;
       wire [1023:0] odd_row;
-      wire [SLOT_W-1:0] even_slot;
-      wire [SLOT_W-1:0] odd_slot;
-      wire [SLOT_W-1:0] head_slot;
-      wire [SLOT_W-1:0] next_slot;
-      wire [SLOT_W-1:0] next2_slot;
-
-      localparam integer BASE = gs * BANK_ROWS;
-      localparam integer OFFSET = gs % NB;
-      localparam [AW-1:0] SRC_BASE = BASE[AW-1:0];
-      localparam [BANK_W-1:0] SRC_OFFSET = OFFSET[BANK_W-1:0];
       localparam integer EVEN_LANE = 2 * gs + gs % 2;
       localparam integer ODD_LANE = 2 * gs + 1 - gs % 2;
 
@@ -138,17 +135,11 @@ module tbl_tx_packer #(
       assign st_valid[ODD_LANE] = slot_valid[1];
       assign st_row[1024*EVEN_LANE+:1024] = even_row;
       assign st_row[1024*ODD_LANE+:1024] = odd_row;
-      assign st_bank[BANK_W*EVEN_LANE+:BANK_W] = even_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign st_bank[BANK_W*ODD_LANE+:BANK_W] = odd_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign st_addr[AW*EVEN_LANE+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, even_slot[SLOT_W-1:BANK_W]};
-      assign st_addr[AW*ODD_LANE+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, odd_slot[SLOT_W-1:BANK_W]};
+      assign st_bank[BANK_W*EVEN_LANE+:BANK_W] = even_bank[BANK_W*gs+:BANK_W];
+      assign st_bank[BANK_W*ODD_LANE+:BANK_W] = odd_bank[BANK_W*gs+:BANK_W];
+      assign st_addr[AW*EVEN_LANE+:AW] = even_addr[AW*gs+:AW];
+      assign st_addr[AW*ODD_LANE+:AW] = odd_addr[AW*gs+:AW];
       assign slot_take = {st_take[ODD_LANE], st_take[EVEN_LANE]};
-      assign head_bank[BANK_W*gs+:BANK_W] = head_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign head_addr[AW*gs+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, head_slot[SLOT_W-1:BANK_W]};
-      assign next_bank[BANK_W*gs+:BANK_W] = next_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign next_addr[AW*gs+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, next_slot[SLOT_W-1:BANK_W]};
-      assign next2_bank[BANK_W*gs+:BANK_W] = next2_slot[BANK_W-1:0] + SRC_OFFSET;
-      assign next2_addr[AW*gs+:AW] = SRC_BASE + {{ROW_PAD{1'b0}}, next2_slot[SLOT_W-1:BANK_W]};
 
       tbl_tx_srcq #(
           .DEPTH        (SQ_DEPTH),
@@ -167,15 +158,15 @@ module tbl_tx_packer #(
           .st_valid        (slot_valid),
           .st_even_row     (even_row),
           .st_odd_row      (odd_row),
-          .st_even_slot    (even_slot),
-          .st_odd_slot     (odd_slot),
+          .st_even_slot    (even_slot[SLOT_W*gs+:SLOT_W]),
+          .st_odd_slot     (odd_slot[SLOT_W*gs+:SLOT_W]),
           .st_take         (slot_take),
           .rd_pop          (rd_pop[2*gs+:2]),
-          .rd_head_slot    (head_slot),
+          .rd_head_slot    (head_slot[SLOT_W*gs+:SLOT_W]),
           .rd_head_kinds   (head_kinds[16*gs+:16]),
-          .rd_next_slot    (next_slot),
+          .rd_next_slot    (next_slot[SLOT_W*gs+:SLOT_W]),
           .rd_next_kinds   (next_kinds[16*gs+:16]),
-          .rd_next2_slot   (next2_slot),
+          .rd_next2_slot   (next2_slot[SLOT_W*gs+:SLOT_W]),
           .rd_next2_kinds  (next2_kinds[16*gs+:16]),
           .desc_pop        (desc_pop[gs]),
           .desc_head_valid (desc_head_valid[gs]),
@@ -194,6 +185,34 @@ module tbl_tx_packer #(
       );
     end
   endgenerate
+
+  // Slot map
+  tbl_tx_slot_map #(
+      .NSRC  (NSRC),
+      .DEPTH (SQ_DEPTH),
+      .SLOT_W(SLOT_W),
+      .NB    (NB),
+      .BANK_W(BANK_W),
+      .AW    (AW)
+  ) u_slot_map (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .even_slot (even_slot),
+      .odd_slot  (odd_slot),
+      .head_slot (head_slot),
+      .next_slot (next_slot),
+      .next2_slot(next2_slot),
+      .even_bank (even_bank),
+      .even_addr (even_addr),
+      .odd_bank  (odd_bank),
+      .odd_addr  (odd_addr),
+      .head_bank (head_bank),
+      .head_addr (head_addr),
+      .next_bank (next_bank),
+      .next_addr (next_addr),
+      .next2_bank(next2_bank),
+      .next2_addr(next2_addr)
+  );
 
   // Row store
   tbl_tx_rowram #(
@@ -268,10 +287,17 @@ module tbl_tx_packer #(
   );
 
   // Debit the tracker in the grant cycle
-  assign pk_debit_valid = gnt_valid & {2{~lc_flush}};
-  assign pk_debit_vc = gnt_vc;
+  assign pk_debit_vc   = gnt_vc;
   assign pk_debit_pool = gnt_pool;
-  assign pk_debit_cnt = gnt_slots;
+  assign pk_debit_cnt  = gnt_slots;
+
+  tbl_tx_packer_glue u_glue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lc_flush      (lc_flush),
+      .gnt_valid     (gnt_valid),
+      .pk_debit_valid(pk_debit_valid)
+  );
 
   // Slot aligner
   tbl_tx_align #(

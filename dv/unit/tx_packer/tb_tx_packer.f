@@ -10,6 +10,8 @@ rtl/link/tbl_tx_rowram.v
 rtl/link/tbl_tx_arb_pick.v
 rtl/link/tbl_tx_arb.v
 rtl/link/tbl_tx_align.v
+rtl/link/tbl_tx_slot_map.v
+rtl/link/tbl_tx_packer_glue.v
 rtl/link/tbl_tx_packer.v
 dv/checkers/tbl_tx_srcq_chk.sv
 dv/checkers/tbl_tx_arb_chk.sv
