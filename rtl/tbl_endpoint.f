@@ -59,3 +59,4 @@ rtl/link/tbl_tx_slot_map.v
 rtl/bridge/tbl_axi_out_emit.v
 rtl/bridge/tbl_axi_out_cpl_steer.v
 rtl/link/tbl_tx_packer_glue.v
+rtl/link/tbl_link_glue.v

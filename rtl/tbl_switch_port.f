@@ -27,3 +27,4 @@ rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_switch_port.v
 rtl/link/tbl_tx_slot_map.v
 rtl/link/tbl_tx_packer_glue.v
+rtl/link/tbl_link_glue.v

@@ -156,8 +156,16 @@ module tbl_link #(
   wire cm_replay_take;
   wire rp_link_fail;
 
-  assign ev_protocol  = ev_malformed | ev_nofit | ev_overflow;
   assign ev_link_fail = rp_link_fail;
+
+  tbl_link_glue u_glue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ev_malformed(ev_malformed),
+      .ev_nofit    (ev_nofit),
+      .ev_overflow (ev_overflow),
+      .ev_protocol (ev_protocol)
+  );
 
   tbl_link_ctrl u_link_ctrl (
       .clk             (clk),
