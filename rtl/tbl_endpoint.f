@@ -60,3 +60,4 @@ rtl/bridge/tbl_axi_out_emit.v
 rtl/bridge/tbl_axi_out_cpl_steer.v
 rtl/link/tbl_tx_packer_glue.v
 rtl/link/tbl_link_glue.v
+rtl/bridge/tbl_axi_in_glue.v

@@ -349,11 +349,26 @@ module tbl_axi_in (
       .bq_strb(bq_strb)
   );
 
+  // Read qualifiers
+  wire eq_valid;
+  wire dw_pend;
+
+  tbl_axi_in_glue u_glue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bq_valid(bq_valid),
+      .bq_read (bq_read),
+      .bq_pend (bq_pend),
+      .is_want (is_want),
+      .eq_valid(eq_valid),
+      .dw_pend (dw_pend)
+  );
+
   tbl_axi_in_rdq u_rdq (
       .clk        (clk),
       .rst_n      (rst_n),
       .lc_flush   (lc_flush),
-      .eq_valid   (bq_valid && bq_read),
+      .eq_valid   (eq_valid),
       .eq_port    (bq_port),
       .eq_class   (bq_class),
       .eq_weight  (bq_weight),
@@ -516,7 +531,7 @@ module tbl_axi_in (
       .lc_flush     (lc_flush),
       .cfg_die_id   (cfg_die_id),
       .dw_valid     (dw_valid),
-      .dw_pend      (bq_pend || is_want),
+      .dw_pend      (dw_pend),
       .dw_bank      (fl_head_bank),
       .dw_bank_after(fl_bank_after),
       .dw_idx       (dw_idx),
