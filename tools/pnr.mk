@@ -30,7 +30,11 @@ pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time, $(PNR_CORES) cores each"
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I UNIT \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=UNIT PNR_CORES=$(PNR_CORES) || true
+	@# Run the gate-level checks of both builds, whose verdict counts at the end
+	@$(GATE_MAKE) --no-print-directory gate || true
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) --units syn/pnr/units.txt
+	@grep -qx "gate: PASS" $(GATE_DIR)/verdict.txt 2>/dev/null || \
+	  { echo "pnr: FAILED, the gate-level checks did not pass (see $(GATE_DIR))"; exit 1; }
 
 # One unit: synthesis, the stock flow, timing per corner and equivalence
 # The unit's row gives its build, module, utilization and parameter values,
