@@ -5,6 +5,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 BUILDS := tbl_endpoint tbl_switch_port
 RAM_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v \
