@@ -58,6 +58,6 @@ rtl/top/tbl_endpoint.v
 rtl/link/tbl_tx_slot_map.v
 rtl/bridge/tbl_axi_out_emit.v
 rtl/bridge/tbl_axi_out_cpl_steer.v
-rtl/link/tbl_tx_packer_glue.v
-rtl/link/tbl_link_glue.v
-rtl/bridge/tbl_axi_in_glue.v
+rtl/link/tbl_tx_debit_gate.v
+rtl/link/tbl_link_events.v
+rtl/bridge/tbl_axi_in_read_qual.v

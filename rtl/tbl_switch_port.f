@@ -26,5 +26,5 @@ rtl/switch/tbl_sw_egress.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_switch_port.v
 rtl/link/tbl_tx_slot_map.v
-rtl/link/tbl_tx_packer_glue.v
-rtl/link/tbl_link_glue.v
+rtl/link/tbl_tx_debit_gate.v
+rtl/link/tbl_link_events.v

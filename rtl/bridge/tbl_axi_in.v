@@ -353,7 +353,7 @@ module tbl_axi_in (
   wire eq_valid;
   wire dw_pend;
 
-  tbl_axi_in_glue u_glue (
+  tbl_axi_in_read_qual u_read_qual (
       .clk     (clk),
       .rst_n   (rst_n),
       .bq_valid(bq_valid),

@@ -158,7 +158,7 @@ module tbl_link #(
 
   assign ev_link_fail = rp_link_fail;
 
-  tbl_link_glue u_glue (
+  tbl_link_events u_events (
       .clk         (clk),
       .rst_n       (rst_n),
       .ev_malformed(ev_malformed),

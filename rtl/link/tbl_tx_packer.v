@@ -291,7 +291,7 @@ module tbl_tx_packer #(
   assign pk_debit_pool = gnt_pool;
   assign pk_debit_cnt  = gnt_slots;
 
-  tbl_tx_packer_glue u_glue (
+  tbl_tx_debit_gate u_debit_gate (
       .clk           (clk),
       .rst_n         (rst_n),
       .lc_flush      (lc_flush),

@@ -21,7 +21,7 @@ rtl/bridge/tbl_axi_in_rsp.v
 rtl/bridge/tbl_axi_in_rsp_desc.v
 rtl/bridge/tbl_axi_in_rsp_stage.v
 rtl/bridge/tbl_axi_in_rsp_row.v
-rtl/bridge/tbl_axi_in_glue.v
+rtl/bridge/tbl_axi_in_read_qual.v
 rtl/bridge/tbl_axi_in.v
 dv/checkers/tbl_axi_in_chk.sv
 dv/unit/axi_in/tb_axi_in.sv

@@ -11,7 +11,7 @@ rtl/link/tbl_tx_arb_pick.v
 rtl/link/tbl_tx_arb.v
 rtl/link/tbl_tx_align.v
 rtl/link/tbl_tx_slot_map.v
-rtl/link/tbl_tx_packer_glue.v
+rtl/link/tbl_tx_debit_gate.v
 rtl/link/tbl_tx_packer.v
 dv/checkers/tbl_tx_srcq_chk.sv
 dv/checkers/tbl_tx_arb_chk.sv

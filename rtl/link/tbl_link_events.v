@@ -1,6 +1,6 @@
 // Link layer event merge
 
-module tbl_link_glue (
+module tbl_link_events (
     // The merge holds no state. It takes the clock and reset so that, laid out
     // alone, its paths are timed against the port budgets of the build.
     /* verilator lint_off UNUSEDSIGNAL */

@@ -1,6 +1,6 @@
 // Transmit packer debit gate
 
-module tbl_tx_packer_glue (
+module tbl_tx_debit_gate (
     // The gate holds no state. It takes the clock and reset so that, laid out
     // alone, its paths are timed against the port budgets of the build.
     /* verilator lint_off UNUSEDSIGNAL */

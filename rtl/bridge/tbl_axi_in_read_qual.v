@@ -1,6 +1,6 @@
 // Inbound bridge read qualifiers
 
-module tbl_axi_in_glue (
+module tbl_axi_in_read_qual (
     // The qualifiers hold no state. They take the clock and reset so that,
     // laid out alone, their paths are timed against the port budgets of the build.
     /* verilator lint_off UNUSEDSIGNAL */
