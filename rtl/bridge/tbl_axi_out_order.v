@@ -233,38 +233,35 @@ module tbl_axi_out_order #(
     for (d = 0; d < NUM_SRC; d = d + 1) ord_place_full[d] = |(ord_group_base[NUM_GROUP] >> (d + 1));
   end
 
-  // Ready queue. Each entry keeps its distance from the write pointer in its own register and
-  // takes the place at that distance. The distance is decoded from flops, so only the packed
-  // tags arrive late.
-  reg [5:0] ord_ready_off[0:NUM_ID-1];
+  // Ready queue. Each entry takes the place at its distance from the write pointer. The
+  // distance is decoded from the pointer register against constants, so only the packed tags
+  // arrive late. One pointer is kept rather than a distance per entry, because registers that
+  // differ only by a constant are joined by synthesis and the equivalence proof cannot pair them.
+  reg [5:0] ord_ready_wr_q;
   integer e;
 
   always @(posedge clk) begin
     for (e = 0; e < NUM_ID; e = e + 1) begin
       for (d = 0; d < NUM_SRC; d = d + 1) begin
-        if ((ord_ready_off[e] == d[5:0]) && ord_place_full[d]) ord_ready_q[e] <= ord_place_tag[d];
+        if ((ord_ready_wr_q == e[5:0] - d[5:0]) && ord_place_full[d])
+          ord_ready_q[e] <= ord_place_tag[d];
       end
     end
   end
 
-  // Move the distances and the count by the total
+  // Move the write pointer and the count by the total
   assign ord_ready_pop = rdy_pop && (ord_ready_count_q != 7'd0);
-  reg [5:0] ord_ready_off_n[0:NUM_ID-1];
   wire [6:0] ord_ready_count_add = ord_ready_count_q + {3'd0, ord_release_total};
   wire [6:0] ord_ready_count_n = ord_ready_pop ? ord_ready_count_add - 7'd1 : ord_ready_count_add;
-  always @(*) begin
-    for (e = 0; e < NUM_ID; e = e + 1)
-    ord_ready_off_n[e] = ord_ready_off[e] - {2'd0, ord_release_total};
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off[e] <= e[5:0];
+      ord_ready_wr_q <= 6'd0;
       ord_ready_rd_q <= 6'd0;
       ord_ready_rd_inc_q <= 6'd1;
       ord_ready_count_q <= 7'd0;
     end else begin
-      for (e = 0; e < NUM_ID; e = e + 1) ord_ready_off[e] <= ord_ready_off_n[e];
+      ord_ready_wr_q <= ord_ready_wr_q + {2'd0, ord_release_total};
       if (ord_ready_pop) begin
         ord_ready_rd_q <= ord_ready_rd_inc_q;
         ord_ready_rd_inc_q <= ord_ready_rd_inc_q + 6'd1;
