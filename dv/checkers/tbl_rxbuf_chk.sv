@@ -254,7 +254,7 @@ module tbl_rxbuf_wq_chk (
     input logic rst_n,
     input logic lc_flush,
     input logic [7:0] sel[16],
-    input logic [8*1024-1:0] push_row,
+    input logic [8*1024-1:0] stage_row,
     input logic [7:0] stage_sel[16],
     input logic [2:0] vc[16],
     input logic [3:0] rd,
@@ -269,13 +269,28 @@ module tbl_rxbuf_wq_chk (
     input logic [1023:0] held_row
 );
 
-  // Keep each entry's row as it was pushed
+  // Keep each entry's row as it was pushed. The gather registers the pushed rows, so a row
+  // arrives a cycle after the select that places it, and the selects are copied here to
+  // meet it.
+  logic [7:0] sel_q[16];
+  logic [1023:0] expect_q[16];
   logic [1023:0] expect_row[16];
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 16; e++) sel_q[e] <= 8'd0;
+    end else begin
+      for (int e = 0; e < 16; e++) sel_q[e] <= lc_flush ? 8'd0 : sel[e];
+    end
+  end
+
+  always_ff @(posedge clk) expect_q <= expect_row;
+
+  always_comb begin
     for (int e = 0; e < 16; e++) begin
+      expect_row[e] = expect_q[e];
       for (int v = 0; v < 8; v++) begin
-        if (sel[e][v]) expect_row[e] <= push_row[1024*v+:1024];
+        if (sel_q[e][v]) expect_row[e] = stage_row[1024*v+:1024];
       end
     end
   end
@@ -314,7 +329,7 @@ bind tbl_rxbuf_wq tbl_rxbuf_wq_chk u_wq_chk (
     .rst_n    (rst_n),
     .lc_flush (lc_flush),
     .sel      (wq_sel),
-    .push_row (wq_push_row),
+    .stage_row(wq_stage_row),
     .stage_sel(wq_stage_sel_q),
     .vc       (wq_vc_q),
     .rd       (wq_rd_q),

@@ -169,7 +169,7 @@ module tbl_rxbuf #(
       .rst_n        (rst_n),
       .lc_flush     (lc_flush),
       .wq_push      (rb_done),
-      .wq_push_row  (rb_done_row),
+      .wq_stage_row (rb_done_row),
       .wq_push_last (rb_push_last),
       .wq_push_held (rb_push_held),
       .wq_push_taken(rb_push_taken),

@@ -132,6 +132,13 @@ module tbl_rxbuf_gather (
     end
   end
 
+  // Register the completed rows every cycle for the row-write queue
+  reg [NV*RW-1:0] ga_done_row_q;
+
+  always @(posedge clk) begin
+    ga_done_row_q <= ga_done_r;
+  end
+
   // Update tail counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,6 +172,6 @@ module tbl_rxbuf_gather (
   endgenerate
 
   assign ga_tail_row = ga_tail_q;
-  assign ga_done_row = ga_done_r;
+  assign ga_done_row = ga_done_row_q;
 
 endmodule

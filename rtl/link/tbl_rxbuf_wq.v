@@ -5,7 +5,7 @@ module tbl_rxbuf_wq (
     input wire rst_n,
     input wire lc_flush,
     input wire [7:0] wq_push,
-    input wire [8*1024-1:0] wq_push_row,
+    input wire [8*1024-1:0] wq_stage_row,
     input wire [7:0] wq_push_last,
     input wire [7:0] wq_push_held,
     output wire [7:0] wq_push_taken,
@@ -185,17 +185,13 @@ module tbl_rxbuf_wq (
     end
   end
 
-  // Register the pushed rows and the entry selects, and write the rows into their entries a
-  // cycle later. The late push then drives only the selects and not the enables of 16 rows
-  // of 1,024 bits. An entry whose row is still in this stage is read from the stage.
-  reg [NV*RW-1:0] wq_stage_row_q;
+  // Register the entry selects and write the pushed rows into their entries a cycle later.
+  // The gather registers the rows of every beat (wq_stage_row), so the late push drives only
+  // the selects and not the enables of 16 rows of 1,024 bits. An entry whose row is still in
+  // this stage is read from the stage.
   reg [NV-1:0] wq_stage_sel_q[0:DEPTH-1];
   reg [RW-1:0] wq_row_d[0:DEPTH-1];
   reg [DEPTH-1:0] wq_staged;
-
-  always @(posedge clk) begin
-    wq_stage_row_q <= wq_push_row;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +208,7 @@ module tbl_rxbuf_wq (
       wq_staged[e] = |wq_stage_sel_q[e];
       wq_row_d[e]  = {RW{1'b0}};
       for (v = 0; v < NV; v = v + 1)
-      wq_row_d[e] = wq_row_d[e] | (wq_stage_row_q[RW*v+:RW] & {RW{wq_stage_sel_q[e][v]}});
+      wq_row_d[e] = wq_row_d[e] | (wq_stage_row[RW*v+:RW] & {RW{wq_stage_sel_q[e][v]}});
       if (!wq_staged[e]) wq_row_d[e] = wq_row_q[RW*e+:RW];
     end
   end
@@ -282,12 +278,27 @@ module tbl_rxbuf_wq (
   assign wq_head_held = wq_held_at_q[wq_rd_q];
   assign wq_held_count = wq_held_q;
 
-  // The oldest held row, read at an abort to restore the part of it that was
-  // whole before the open message
+  // Read the head row and the oldest held row, which is read at an abort to restore the
+  // part of it that was whole before the open message. The entry and its stage selects are
+  // chosen from registers, so a staged row reaches these outputs through one AND-OR.
   wire [PTR_W-1:0] wq_held_first = wq_wr_q - wq_held_n[PTR_W-1:0];
-  assign wq_held_row = wq_row_d[wq_held_first];
+  wire [NV-1:0] wq_head_sel = wq_stage_sel_q[wq_rd_q];
+  wire [NV-1:0] wq_held_sel = wq_stage_sel_q[wq_held_first];
+  reg [RW-1:0] wq_head_d;
+  reg [RW-1:0] wq_held_d;
+
+  always @* begin
+    wq_head_d = wq_staged[wq_rd_q] ? {RW{1'b0}} : wq_row_q[RW*wq_rd_q+:RW];
+    wq_held_d = wq_staged[wq_held_first] ? {RW{1'b0}} : wq_row_q[RW*wq_held_first+:RW];
+    for (v = 0; v < NV; v = v + 1) begin
+      wq_head_d = wq_head_d | (wq_stage_row[RW*v+:RW] & {RW{wq_head_sel[v]}});
+      wq_held_d = wq_held_d | (wq_stage_row[RW*v+:RW] & {RW{wq_held_sel[v]}});
+    end
+  end
+
+  assign wq_held_row = wq_held_d;
   assign wq_head_vc = wq_vc_q[wq_rd_q];
-  assign wq_head_row = wq_row_d[wq_rd_q];
+  assign wq_head_row = wq_head_d;
   assign wq_count = wq_cnt_q;
 
 endmodule
