@@ -55,3 +55,5 @@ rtl/bridge/tbl_axi_in_rsp_row.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v

@@ -25,3 +25,5 @@ rtl/link/tbl_link.v
 rtl/switch/tbl_sw_egress.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_switch_port.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v

@@ -335,7 +335,7 @@
       waiting = g_inst[0].u_ep.u_link.u_rxbuf.u_chk.cn_req_valid[0] === 1'b1 &&
           g_inst[0].u_ep.u_link.u_rxbuf.u_chk.cn_req_ready[0] === 1'b0;
       vc = g_inst[0].u_ep.u_link.u_rxbuf.cn_req_vc[2:0];
-      ram_rows = g_inst[0].u_ep.u_link.u_rxbuf.rb_ram_nz_q[vc];
+      ram_rows = g_inst[0].u_ep.u_link.u_rxbuf.u_list.rb_ram_nz_q[vc];
       rd = g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_rd_q;
       count = int'(g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_cnt_q);
       for (int e = 0; e < 16; e++) entry_vc[e] = g_inst[0].u_ep.u_link.u_rxbuf.u_wq.wq_vc_q[e];
@@ -343,7 +343,7 @@
       waiting = g_inst[1].u_ep.u_link.u_rxbuf.u_chk.cn_req_valid[0] === 1'b1 &&
           g_inst[1].u_ep.u_link.u_rxbuf.u_chk.cn_req_ready[0] === 1'b0;
       vc = g_inst[1].u_ep.u_link.u_rxbuf.cn_req_vc[2:0];
-      ram_rows = g_inst[1].u_ep.u_link.u_rxbuf.rb_ram_nz_q[vc];
+      ram_rows = g_inst[1].u_ep.u_link.u_rxbuf.u_list.rb_ram_nz_q[vc];
       rd = g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_rd_q;
       count = int'(g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_cnt_q);
       for (int e = 0; e < 16; e++) entry_vc[e] = g_inst[1].u_ep.u_link.u_rxbuf.u_wq.wq_vc_q[e];

@@ -11,7 +11,7 @@ module tbl_rxbuf_rsp #(
     input wire [NCONS*2-1:0] rs_bank,
     input wire [NCONS*3-1:0] rs_first,
     input wire [NCONS*3-1:0] rs_tail_cnt,
-    input wire [NCONS*1024-1:0] rs_tail_row,
+    input wire [8*1024-1:0] rs_tail_row,
     input wire [4*1024-1:0] rs_bank_row,
     output wire [NCONS-1:0] rb_rsp_valid,
     output wire [NCONS*3-1:0] rb_rsp_vc,
@@ -21,8 +21,20 @@ module tbl_rxbuf_rsp #(
 );
 
   localparam integer RW = 1024;
+  localparam integer VPG = 8 / NCONS;
+  localparam integer VC_LOCAL_I = VPG - 1;
+  localparam [2:0] VC_LOCAL = VC_LOCAL_I[2:0];
 
   integer g;
+
+  // Pick each group's tail row among its own VCs (g * VPG onwards) by the
+  // low bits of the VC. In the switch build every pick is a constant.
+  reg [NCONS*RW-1:0] rs_tail_pick;
+
+  always @* begin
+    for (g = 0; g < NCONS; g = g + 1)
+    rs_tail_pick[RW*g+:RW] = rs_tail_row[RW*(g*VPG+{29'd0, rs_vc[3*g+:3]&VC_LOCAL})+:RW];
+  end
 
   // Register the accepted request
   reg [NCONS-1:0] rs_s1_valid_q;
@@ -62,7 +74,7 @@ module tbl_rxbuf_rsp #(
   // Capture tail data now, because the row may move on next cycle
   always @(posedge clk) begin
     for (g = 0; g < NCONS; g = g + 1) begin
-      if (rs_tail[g]) rs_s1_row_q[RW*g+:RW] <= rs_tail_row[RW*g+:RW];
+      if (rs_tail[g]) rs_s1_row_q[RW*g+:RW] <= rs_tail_pick[RW*g+:RW];
     end
   end
 

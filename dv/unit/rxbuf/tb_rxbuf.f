@@ -6,6 +6,8 @@ rtl/link/tbl_rxbuf_bank.v
 rtl/link/tbl_rxbuf_rsp.v
 rtl/link/tbl_rxbuf_free.v
 rtl/link/tbl_rxbuf_occ.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v
 rtl/link/tbl_rxbuf.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
