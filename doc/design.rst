@@ -21,8 +21,9 @@ Module                     Contents
 ``tbl_replay``             512-flit replay buffer, acks, NAK, timeout, go-back-N
 ``tbl_rx_check``           start-of-flit alignment, CRC check, slot 0 decode, sequence
 ``tbl_rx_unpack``          slot VCs and message boundaries across flits
-``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_gather``,
-                           ``tbl_rxbuf_wq``, ``tbl_rxbuf_bank`` with ``tbl_rxbuf_free``,
+``tbl_rxbuf``              per-VC row lists in four banks (``tbl_rxbuf_msg``,
+                           ``tbl_rxbuf_gather``, ``tbl_rxbuf_wq``, ``tbl_rxbuf_list``,
+                           ``tbl_rxbuf_bank`` with ``tbl_rxbuf_free``,
                            ``tbl_rxbuf_rsp``, ``tbl_rxbuf_occ``)
 ``tbl_credit_ret``         freed and reported counts, batching, credit and sync flits
 ``tbl_credit_trk``         consumed and returned counts at the sender
@@ -302,8 +303,10 @@ Incoming slots are first gathered in a tail row per VC, held in flops. A full
 row moves to a 16-entry row-write queue and from there to one of four
 single-port banks of 256 rows of 1,024 bits. Each bank keeps its own free list
 and the successor pointers of its own rows. The bank grants, the row writes,
-the free lists and the banks are placed in ``tbl_rxbuf_bank``, while the lists
-of each VC and their successor pointers stay in ``tbl_rxbuf``. The bank inputs (enable, write,
+the free lists and the banks are placed in ``tbl_rxbuf_bank``, the lists
+of each VC, their successor pointers and the consumers' requests in
+``tbl_rxbuf_list``, and the open message, the dropped-slot credits and the room
+flag in ``tbl_rxbuf_msg``. ``tbl_rxbuf`` itself holds only these units. The bank inputs (enable, write,
 address and write row) are registered, so a bank runs the access it was
 granted one cycle later, and the row it reads goes to the consumers straight
 from the bank outputs. Each VC keeps its head row and the row after it in
@@ -400,10 +403,10 @@ Row writes and banks
 ~~~~~~~~~~~~~~~~~~~~
 
 A full tail row enters the row-write queue in the cycle after its last slot
-arrives, and one queued row can be written per cycle. The queue registers the
-pushed rows of a beat and the entry each one takes, and copies the rows into
-their entries a cycle later, so the late push drives only the entry selects. A
-row still in that stage is read from it. The row normally waits
+arrives, and one queued row can be written per cycle. The gather registers the
+completed rows of every beat and the queue registers the entry each one takes,
+and the rows are copied into their entries a cycle later, so the late push
+drives only the entry selects. A row still in that stage is read from it. The row normally waits
 for a bank that no consumer reads in that cycle and takes the first such bank
 with a free row after the bank written last. With Q rows queued and S slots in
 the tail rows, the row is written ahead of the readers once 8Q + S >= 64: it
