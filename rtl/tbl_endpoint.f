@@ -61,3 +61,5 @@ rtl/bridge/tbl_axi_out_cpl_steer.v
 rtl/link/tbl_tx_debit_gate.v
 rtl/link/tbl_link_events.v
 rtl/bridge/tbl_axi_in_read_qual.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v

@@ -28,3 +28,5 @@ rtl/top/tbl_switch_port.v
 rtl/link/tbl_tx_slot_map.v
 rtl/link/tbl_tx_debit_gate.v
 rtl/link/tbl_link_events.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v
