@@ -37,8 +37,9 @@ pnr:
 # which go to synthesis and to the equivalence reference alike. A module of
 # syn/pnr (a unit tied as its build ties it) is read after the build's files.
 # A word effort=LEVEL in the row sets the synthesis effort, medium if none,
-# and a word flow.NAME=VALUE sets the flow variable NAME for that unit alone
-# (a comma in VALUE stands for a space).
+# a word cts=balanced builds the clock tree for equal latencies rather than
+# for slack, and a word flow.NAME=VALUE sets the flow variable NAME for that
+# unit alone (a comma in VALUE stands for a space).
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
 	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
@@ -46,6 +47,8 @@ pnr-unit:
 	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; \
 	effort=medium; parameters=; settings=; for word in "$$@"; do case $$word in \
 	  effort=*) effort=$${word#effort=};; \
+	  cts=balanced) settings="$$settings flow.CTS_ARGS=-no_timing";; \
+	  cts=*) echo "pnr: $$unit: unknown clock tree style $$word"; exit 1;; \
 	  flow.*=*) settings="$$settings $$word";; \
 	  *) parameters="$$parameters $$word";; esac; done; \
 	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
