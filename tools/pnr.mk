@@ -8,6 +8,12 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 # fewer than four cores
 PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n >= 4 ? n / 2 : 1 )))
 PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n / $(PNR_JOBS) > 0 ? n / $(PNR_JOBS) : 1 )))
+# Flow variables that hold the design, its constraints, corners and checks,
+# which no row may change, and the least hold margin a row may ask for
+PNR_FIXED_SETTINGS = PLATFORM DESIGN_NAME DESIGN_NICKNAME VERILOG_FILES SYNTH_NETLIST_FILES \
+  SDC_FILE CORE_UTILIZATION CORNER CORNERS WC_LIB_FILES BC_LIB_FILES ADDITIONAL_LIBS \
+  ADDITIONAL_LEFS POST_CTS_TCL PNR_SETTINGS
+PNR_HOLD_MARGIN = 20
 PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -53,12 +59,18 @@ pnr-unit:
 	  effort=*) effort=$${word#effort=};; \
 	  cts=balanced) settings="$$settings flow.CTS_ARGS=-no_timing";; \
 	  cts=*) echo "pnr: $$unit: unknown clock tree style $$word"; exit 1;; \
-	  flow.*=*) settings="$$settings $$word";; \
+	  flow.*=*) name=$${word#flow.}; name=$${name%%=*}; \
+	    case " $(PNR_FIXED_SETTINGS) " in *" $$name "*) \
+	      echo "pnr: $$unit: $$name is set for every unit and may not be set by a row"; exit 1;; esac; \
+	    if [ $$name = HOLD_SLACK_MARGIN ] && [ $${word#*=} -lt $(PNR_HOLD_MARGIN) ]; then \
+	      echo "pnr: $$unit: a hold margin under $(PNR_HOLD_MARGIN) ps eases the hold repair"; exit 1; fi; \
+	    settings="$$settings $$word";; \
 	  *) parameters="$$parameters $$word";; esac; done; \
 	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
 	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
 	echo "$$build $$module $$utilization effort=$$effort$$parameters$$settings" > $$out/unit.txt; \
+	echo "$$row" > $$out/row.txt; \
 	files=$$out/files.f; cp rtl/$$build.f $$files; \
 	for word in $$settings; do word=$${word#flow.}; \
 	  echo "export $${word%%=*} = $$(echo $${word#*=} | tr , ' ')"; done > $$out/settings.mk; \
