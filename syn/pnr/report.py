@@ -36,7 +36,7 @@ def read_lines(path):
         raise Missing("%s: %s" % (path, error))
 
 
-def unit_row(folder, unit, module):
+def unit_row(folder, unit, module, words):
     logs = os.path.join(folder, unit, "flow", "logs", "asap7", module, "base")
     finish_path = os.path.join(logs, "6_report.json")
     route_path = os.path.join(logs, "5_2_route.json")
@@ -66,6 +66,12 @@ def unit_row(folder, unit, module):
         if key not in row:
             raise Missing("%s has no figure for %s" % (corners_path, key))
 
+    # Layout of the row as it stands
+    row_path = os.path.join(folder, unit, "row.txt")
+    laid = read_lines(row_path)
+    if not laid or laid[0].split() != words:
+        raise Missing("%s is of another row: %s" % (row_path, laid[0] if laid else "empty"))
+
     # Equivalence of the routed netlist
     equivalence_path = os.path.join(folder, unit, "equivalence.txt")
     lines = read_lines(equivalence_path)
@@ -84,6 +90,7 @@ def main():
 
     rows = [line.split() for line in read_lines(args.units) if not line.startswith("#")]
     modules = {row[0]: row[2] for row in rows}
+    words = {row[0]: row for row in rows}
     units = args.names or [row[0] for row in rows]
     for unit in units:
         if unit not in modules:
@@ -96,7 +103,7 @@ def main():
     failed = 0
     for unit in units:
         try:
-            row = unit_row(args.dir, unit, modules[unit])
+            row = unit_row(args.dir, unit, modules[unit], words[unit])
         except Missing as error:
             print("%-24s FAIL  %s" % (unit, error))
             failed += 1
@@ -118,6 +125,10 @@ def main():
             row["setup WC"], row["hold WC"], row["setup BC"], row["hold BC"], row["drc"],
             row["unrouted"], "yes" if row["proved"] else "no",
             "pass" if not misses else "FAIL (" + ", ".join(misses) + ")"))
+    for unit in units:
+        settings = [w for w in words[unit][4:] if re.match(r"(flow\.|cts=|effort=)", w)]
+        if settings:
+            print("settings of %s: %s" % (unit, " ".join(settings)))
     print("pnr: %d of %d units pass" % (len(units) - failed, len(units)))
     return 1 if failed else 0
 
