@@ -129,36 +129,47 @@ module tbl_axi_in_rsp (
   // ---------------------------------------------------------------------------
 
   wire [NCLS-1:0] rt_pend;
+  wire [NCLS-1:0] rt_pend_next;
   wire [8*NCLS-1:0] rt_idx0_all;
   wire [8*NCLS-1:0] rt_idx1_all;
   wire [NCLS-1:0] rt_two_all;
   reg [1:0] rt_rr_q;
 
-  // Retire one transaction per cycle
-  reg rt_sel_valid;
-  reg [1:0] rt_sel;
-  integer t;
-  always @* begin
-    rt_sel_valid = 1'b0;
-    rt_sel = rt_rr_q;
-    for (t = NCLS - 1; t >= 0; t = t - 1) begin
-      if (rt_pend[rt_rr_q+t[1:0]]) begin
-        rt_sel_valid = 1'b1;
-        rt_sel = rt_rr_q + t[1:0];
+  // Pick the first class at or after the pointer with a transaction to retire
+  function automatic [2:0] rt_pick;
+    input [NCLS-1:0] pend;
+    input [1:0] from;
+    integer t;
+    begin
+      rt_pick = {1'b0, from};
+      for (t = NCLS - 1; t >= 0; t = t - 1) begin
+        if (pend[from+t[1:0]]) rt_pick = {1'b1, from + t[1:0]};
       end
     end
-  end
+  endfunction
+
+  // Retire one transaction per cycle
+  wire rt_sel_valid;
+  wire [1:0] rt_sel;
+  assign {rt_sel_valid, rt_sel} = rt_pick(rt_pend, rt_rr_q);
 
   assign rt_valid = rt_sel_valid;
   assign rt_class = rt_sel;
-  assign rt_idx0  = rt_idx0_all[8*rt_sel+:8];
-  assign rt_idx1  = rt_idx1_all[8*rt_sel+:8];
-  assign rt_two   = rt_two_all[rt_sel];
+  assign rt_idx0 = rt_idx0_all[8*rt_sel+:8];
+  assign rt_idx1 = rt_idx1_all[8*rt_sel+:8];
+  assign rt_two = rt_two_all[rt_sel];
+
+  wire [1:0] rt_rr_next = rt_sel_valid ? rt_sel + 2'd1 : rt_rr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rt_rr_q <= 2'd0;
-    else if (rt_sel_valid) rt_rr_q <= rt_sel + 2'd1;
+    else rt_rr_q <= rt_rr_next;
   end
+
+  // Find the retire of the next cycle, for the rows built a cycle ahead
+  wire rt_next_valid;
+  wire [1:0] rt_next_sel;
+  assign {rt_next_valid, rt_next_sel} = rt_pick(rt_pend_next, rt_rr_next);
 
   genvar gc;
   generate
@@ -198,8 +209,6 @@ module tbl_axi_in_rsp (
       reg [3:0] lq_resp_q[0:LQ_DEPTH-1];
       reg [7:0] lq_sec_q[0:LQ_DEPTH-1];
       reg [1:0] lq_image_q[0:LQ_DEPTH-1];
-      reg lq_fresh_q;
-      reg lq_fresh_at_q;
 
       // Hold the current transaction and the response it is sending
       reg [1:0] cu_state_q;
@@ -213,12 +222,26 @@ module tbl_axi_in_rsp (
       reg [1:0] cu_image_q;
       reg [1:0] wr_image_q;
       reg [4:0] gr_slots_q;
-      reg hold_q;
-      reg hold_next_q;
       reg rt_pend_q;
       reg rt_two_q;
       reg [7:0] rt_idx0_q;
       reg [7:0] rt_idx1_q;
+
+      // Hold the row of this cycle and the emitter's decisions for it, built in the
+      // cycle before from the next state
+      reg em_valid_q;
+      reg [1023:0] row_q;
+      reg [7:0] row_hdr_q;
+      reg [3:0] row_nslots_q;
+      reg row_eom_q;
+      reg cu_ends_q;
+      reg em_ends_q;
+      reg rd_next_q;
+      reg nr_same_q;
+      reg nr_ends_q;
+      reg [3:0] nr_n_q;
+      reg [3:0] nr_pos_q;
+      reg [3:0] nr_pos_end_q;
 
       // Keep three images in a ring: one sent, one landed and one loading, so a
       // one-row transaction can leave every cycle
@@ -231,18 +254,6 @@ module tbl_axi_in_rsp (
 
       wire cu_read = cu_desc_q[D_READ];
       wire cu_two = cu_desc_q[D_TWO];
-      // The message list of the descriptor shifts as messages are sent, so the current
-      // message is always the first and the count left is kept beside it
-      wire [14:0] cu_msg = cu_desc_q[D_MSGS+:15];
-      wire [4:0] cu_ext = cu_msg[4:0];
-      wire [9:0] cu_tag = cu_msg[14:5];
-      wire cu_last_msg = cu_read ? (cu_left_q <= 5'd1) : (cu_left_q <= 5'd8);
-      wire [4:0] cu_wr_left = cu_left_q;
-
-      // Send the rest of the current read response, up to a full row
-      wire [5:0] cu_left = 6'd1 + {1'b0, cu_ext} - {1'b0, cu_off_q};
-      wire cu_ends = cu_left <= 6'd8;
-      wire [3:0] cu_n = cu_ends ? cu_left[3:0] : 4'd8;
 
       // Read beats only while an image is free for them, counted from flops alone
       wire [1:0] im_used = {1'b0, cu_state_q != EM_IDLE} + lq_cnt_q;
@@ -256,102 +267,35 @@ module tbl_axi_in_rsp (
       wire [1:0] nx_left = nx_need_q & ~em_gnt[2*gc+:2];
       wire nx_move = nx_valid_q && nx_room && (nx_stale_q || (nx_left == 2'd0));
 
-      // Find the next read response, in this transaction or, after its last one, at the
-      // head of the landed queue once its beats are in the image
+      // The head of the landed queue is ready once its beats are in the image
       wire [DESC_W-1:0] lh_desc = lq_desc_q[lq_rd_q];
-      wire lh_ready = (lq_cnt_q != 2'd0) && !lq_stale_q[lq_rd_q] && lh_desc[D_READ] &&
-          !(lq_fresh_q && (lq_fresh_at_q == lq_rd_q));
-      wire nr_same = !cu_last_msg;
-      wire [39:0] nr_blk = nr_same ? cu_desc_q[D_BLK+:40] : lh_desc[D_BLK+:40];
-      wire [7:0] nr_die = nr_same ? cu_desc_q[D_DIE+:8] : lh_desc[D_DIE+:8];
-      wire [1:0] nr_port = nr_same ? cu_desc_q[D_PORT+:2] : lh_desc[D_PORT+:2];
-      wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc_q[D_MSGS+MSG_W+:MSG_W] : lh_desc[D_MSGS+:MSG_W];
-      wire [3:0] nr_resp = nr_same ? cu_resp_q : lq_resp_q[lq_rd_q];
-      wire [1:0] nr_image = nr_same ? cu_image_q : lq_image_q[lq_rd_q];
-      wire [4:0] nr_ext = nr_msg[4:0];
-      wire [3:0] nr_pos = nr_msg[18:15];
-      wire [5:0] nr_total = 6'd1 + {1'b0, nr_ext};
-      wire [3:0] nr_room = 4'd8 - cu_n;
-      wire nr_ends = nr_total <= {2'b00, nr_room};
-      wire [3:0] nr_n = nr_ends ? nr_total[3:0] : nr_room;
-      wire nr_last = nr_same ? (cu_left_q <= 5'd2) : (lh_desc[D_NMSG+:5] == 5'd1);
-
-      // Start the next response in the free slots of the row when the message group
-      // stays within the largest message. A row ends at most one transaction, because
-      // one retire a cycle is shared by the classes.
-      wire [5:0] gr_total = {1'b0, gr_slots_q} + {2'b00, cu_n} + nr_total;
-      wire nr_avail = nr_same || (lh_ready && !(nr_last && nr_ends));
-      wire nr_want = cu_read && cu_ends && (cu_n != 4'd8) && nr_avail &&
-          (gr_total <= TBL_MSG_MAX_SLOTS[5:0]);
-
-      // Keep a row that waits for its source unchanged, even when the next response
-      // becomes ready meanwhile
-      wire rd_next = nr_want && !(hold_q && !hold_next_q);
-      wire [3:0] rd_n = cu_n + (rd_next ? nr_n : 4'd0);
-      wire rd_eom = cu_ends && !(rd_next && !nr_ends);
-      wire rd_ends = cu_ends && (cu_last_msg || (rd_next && nr_same && nr_ends && nr_last));
+      wire [3:0] lh_resp = lq_resp_q[lq_rd_q];
+      wire [1:0] lh_image = lq_image_q[lq_rd_q];
 
       // Let the last row go while the previous retire leaves this cycle
-      wire em_ends = cu_read ? rd_ends : cu_last_msg;
-      wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
-      wire em_valid = (cu_state_q == EM_EMIT) && !(em_ends && rt_busy) && !lc_flush;
+      wire em_valid = em_valid_q && !lc_flush;
       wire em_fire = em_valid && ib_src_ready[gc];
+      wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
       wire em_stale_done = (cu_state_q == EM_DONE) && !rt_busy;
-      wire em_done = (em_fire && em_ends) || em_stale_done;
-      wire em_join = em_fire && rd_next && !nr_same;
+      wire em_done = (em_fire && em_ends_q) || em_stale_done;
+      wire em_join = em_fire && rd_next_q && !nr_same_q;
 
       // Take the oldest landed transaction; its last beat lands in this cycle at the latest
       wire em_take_next = (lq_cnt_q != 2'd0) && ((cu_state_q == EM_IDLE) || em_done);
 
       assign ib_src_valid[gc] = em_valid;
-      assign ib_src_nslots[4*gc+:4] = !cu_read ? ((cu_wr_left > 5'd8) ? 4'd8 : cu_wr_left[3:0]) :
-          rd_n;
-      assign ib_src_eom[gc] = !cu_read || rd_eom;
+      assign ib_src_row[1024*gc+:1024] = row_q;
+      assign ib_src_hdr[8*gc+:8] = row_hdr_q;
+      assign ib_src_nslots[4*gc+:4] = row_nslots_q;
+      assign ib_src_eom[gc] = row_eom_q;
 
       // Take the die ID into a flop, which keeps it while a row waits for its source
-      reg [7:0] die_q;
+      reg  [7:0] die_q;
+      wire [7:0] die_next = (em_valid && !ib_src_ready[gc]) ? die_q : cfg_die_id;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) die_q <= 8'd0;
-        else if (!(em_valid && !ib_src_ready[gc])) die_q <= cfg_die_id;
+        else die_q <= die_next;
       end
-
-      // Build the row and mark its headers
-      wire [8*14-1:0] cu_wr_msgs;
-      genvar gk;
-      for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
-        assign cu_wr_msgs[14*gk+:14] = cu_desc_q[D_MSGS+MSG_W*gk+5+:14];
-      end
-
-      tbl_axi_in_rsp_row #(
-          .CLS(gc[1:0])
-      ) u_row (
-          .cfg_die_id(die_q),
-          .img       (img_q),
-          .cu_read   (cu_read),
-          .cu_image  (cu_image_q),
-          .cu_pos    (cu_pos_q),
-          .cu_off    (cu_off_q),
-          .cu_n      (cu_n),
-          .cu_blk    (cu_desc_q[D_BLK+:40]),
-          .cu_die    (cu_desc_q[D_DIE+:8]),
-          .cu_port   (cu_desc_q[D_PORT+:2]),
-          .cu_resp   (cu_resp_q),
-          .cu_ext    (cu_ext),
-          .cu_tag    (cu_tag),
-          .cu_wr_left(cu_wr_left),
-          .cu_wr_msgs(cu_wr_msgs),
-          .rd_next   (rd_next),
-          .nr_image  (nr_image),
-          .nr_pos    (nr_pos),
-          .nr_blk    (nr_blk),
-          .nr_die    (nr_die),
-          .nr_port   (nr_port),
-          .nr_resp   (nr_resp),
-          .nr_ext    (nr_ext),
-          .nr_tag    (nr_msg[14:5]),
-          .row       (ib_src_row[1024*gc+:1024]),
-          .row_hdr   (ib_src_hdr[8*gc+:8])
-      );
 
       // Read ahead while the queue has room for every descriptor in flight
       wire pf_load = ld_pend_q && (ld_class_q == gc[1:0]);
@@ -431,12 +375,8 @@ module tbl_axi_in_rsp (
           lq_rd_q    <= 1'b0;
           lq_wr_q    <= 1'b0;
           lq_stale_q <= {LQ_DEPTH{1'b0}};
-          lq_fresh_q <= 1'b0;
-          lq_fresh_at_q <= 1'b0;
         end else begin
           lq_cnt_q <= lq_cnt_q + {1'b0, nx_move} - {1'b0, em_take_next};
-          lq_fresh_q <= nx_move;
-          lq_fresh_at_q <= lq_wr_q;
           if (nx_move) lq_wr_q <= !lq_wr_q;
           if (em_take_next) lq_rd_q <= !lq_rd_q;
           for (qe = 0; qe < LQ_DEPTH; qe = qe + 1) begin
@@ -456,104 +396,219 @@ module tbl_axi_in_rsp (
         end
       end
 
+      // Find the head of the landed queue in the next cycle
+      wire lq_rd_next = lq_rd_q ^ em_take_next;
+      wire lq_to_head = nx_move && (lq_wr_q == lq_rd_next);
+      wire [1:0] lq_cnt_next = lq_cnt_q + {1'b0, nx_move} - {1'b0, em_take_next};
+      wire lh_stale_next = lc_flush || (lq_to_head ? nx_stale_q : lq_stale_q[lq_rd_next]);
+      wire [DESC_W-1:0] lh_desc_next = lq_to_head ? nx_desc_q : lq_desc_q[lq_rd_next];
+      wire [3:0] lh_resp_next = lq_to_head ? nx_resp_q : lq_resp_q[lq_rd_next];
+      wire [1:0] lh_image_next = lq_to_head ? wr_image_q : lq_image_q[lq_rd_next];
+      wire lh_ready_next = (lq_cnt_next != 2'd0) && !lh_stale_next && lh_desc_next[D_READ] &&
+          !(nx_move && (lq_wr_q == lq_rd_next));
+
       // Advance the current transaction
+      reg [1:0] cu_state_next;
+      reg [4:0] cu_left_next;
+      reg [3:0] cu_pos_next;
+      reg [4:0] cu_off_next;
+      reg [1:0] cu_image_next;
+      always @* begin
+        cu_state_next = cu_state_q;
+        cu_left_next  = cu_left_q;
+        cu_pos_next   = cu_pos_q;
+        cu_off_next   = cu_off_q;
+        cu_image_next = cu_image_q;
+        if (em_join) begin
+          // Carry on with the response begun in the row just sent
+          cu_left_next  = lh_desc[D_NMSG+:5] - {4'd0, nr_ends_q};
+          cu_pos_next   = nr_ends_q ? nr_pos_end_q : nr_pos_q;
+          cu_off_next   = nr_ends_q ? 5'd0 : {1'b0, nr_n_q};
+          cu_image_next = lh_image;
+          cu_state_next = EM_EMIT;
+        end else if (em_take_next) begin
+          cu_left_next  = lh_desc[D_NMSG+:5];
+          cu_pos_next   = lh_desc[D_START+:4];
+          cu_off_next   = 5'd0;
+          cu_image_next = lh_image;
+          cu_state_next = (lq_stale_q[lq_rd_q] || lc_flush) ? EM_DONE : EM_EMIT;
+        end else if (em_done) begin
+          cu_state_next = EM_IDLE;
+        end else if (cu_state_q == EM_EMIT) begin
+          if (lc_flush) begin
+            cu_state_next = EM_DONE;
+          end else if (em_fire && !cu_read) begin
+            cu_left_next = cu_left_q - 5'd8;
+          end else if (em_fire && !cu_ends_q) begin
+            cu_off_next = cu_off_q + 5'd8;
+          end else if (em_fire && rd_next_q && nr_ends_q) begin
+            cu_left_next = cu_left_q - 5'd2;
+            cu_pos_next  = nr_pos_end_q;
+            cu_off_next  = 5'd0;
+          end else if (em_fire) begin
+            cu_left_next = cu_left_q - 5'd1;
+            cu_pos_next  = nr_pos_q;
+            cu_off_next  = rd_next_q ? {1'b0, nr_n_q} : 5'd0;
+          end
+        end
+      end
+
+      wire rt_pend_now = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
+      assign rt_pend_next[gc] = em_done || rt_pend_now;
+      wire hold_next = em_valid && !ib_src_ready[gc];
+      reg [4:0] gr_slots_next;
+      always @* begin
+        if (lc_flush) gr_slots_next = 5'd0;
+        else if (em_fire) gr_slots_next = row_eom_q ? 5'd0 : gr_slots_q + 5'd8;
+        else gr_slots_next = gr_slots_q;
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cu_state_q  <= EM_IDLE;
-          cu_left_q   <= 5'd0;
-          cu_pos_q    <= 4'd0;
-          cu_off_q    <= 5'd0;
-          cu_image_q  <= 2'd0;
-          gr_slots_q  <= 5'd0;
-          hold_q      <= 1'b0;
-          hold_next_q <= 1'b0;
-          rt_pend_q   <= 1'b0;
-          rt_two_q    <= 1'b0;
+          cu_state_q <= EM_IDLE;
+          cu_left_q  <= 5'd0;
+          cu_pos_q   <= 4'd0;
+          cu_off_q   <= 5'd0;
+          cu_image_q <= 2'd0;
+          gr_slots_q <= 5'd0;
+          rt_pend_q  <= 1'b0;
+          rt_two_q   <= 1'b0;
         end else begin
-          if (rt_sel_valid && (rt_sel == gc[1:0])) rt_pend_q <= 1'b0;
-
-          if (em_done) begin
-            rt_pend_q <= 1'b1;
-            rt_two_q  <= cu_read && cu_two;
-          end
-
-          hold_q <= em_valid && !ib_src_ready[gc];
-          hold_next_q <= rd_next;
-          if (lc_flush) gr_slots_q <= 5'd0;
-          else if (em_fire) gr_slots_q <= ib_src_eom[gc] ? 5'd0 : gr_slots_q + 5'd8;
-
-          if (em_join) begin
-            // Carry on with the response begun in the row just sent
-            cu_left_q  <= lh_desc[D_NMSG+:5] - {4'd0, nr_ends};
-            cu_pos_q   <= nr_ends ? nr_pos + nr_ext[3:0] : nr_pos;
-            cu_off_q   <= nr_ends ? 5'd0 : {1'b0, nr_n};
-            cu_image_q <= lq_image_q[lq_rd_q];
-            cu_state_q <= EM_EMIT;
-          end else if (em_take_next) begin
-            cu_left_q  <= lh_desc[D_NMSG+:5];
-            cu_pos_q   <= lh_desc[D_START+:4];
-            cu_off_q   <= 5'd0;
-            cu_image_q <= lq_image_q[lq_rd_q];
-            cu_state_q <= (lq_stale_q[lq_rd_q] || lc_flush) ? EM_DONE : EM_EMIT;
-          end else if (em_done) begin
-            cu_state_q <= EM_IDLE;
-          end else if (cu_state_q == EM_EMIT) begin
-            if (lc_flush) begin
-              cu_state_q <= EM_DONE;
-            end else if (em_fire && !cu_read) begin
-              cu_left_q <= cu_left_q - 5'd8;
-            end else if (em_fire && !cu_ends) begin
-              cu_off_q <= cu_off_q + 5'd8;
-            end else if (em_fire && rd_next && nr_ends) begin
-              cu_left_q <= cu_left_q - 5'd2;
-              cu_pos_q  <= nr_pos + nr_ext[3:0];
-              cu_off_q  <= 5'd0;
-            end else if (em_fire) begin
-              cu_left_q <= cu_left_q - 5'd1;
-              cu_pos_q  <= nr_pos;
-              cu_off_q  <= rd_next ? {1'b0, nr_n} : 5'd0;
-            end
-          end
+          cu_state_q <= cu_state_next;
+          cu_left_q  <= cu_left_next;
+          cu_pos_q   <= cu_pos_next;
+          cu_off_q   <= cu_off_next;
+          cu_image_q <= cu_image_next;
+          gr_slots_q <= gr_slots_next;
+          rt_pend_q  <= rt_pend_next[gc];
+          if (em_done) rt_two_q <= cu_read && cu_two;
         end
       end
 
       // Shift the message list by the messages each row finishes
       wire cu_advance = em_fire && !em_done && (cu_state_q == EM_EMIT);
-      wire [1:0] cu_step = !cu_read ? 2'd3 : !cu_ends ? 2'd0 : (rd_next && nr_ends) ? 2'd2 : 2'd1;
+      wire [1:0] cu_step = !cu_read ? 2'd3 : !cu_ends_q ? 2'd0 : (rd_next_q && nr_ends_q) ? 2'd2 :
+          2'd1;
       wire [D_TWO-1:0] cu_msgs = cu_desc_q[D_MSGS+:D_TWO];
       wire [D_TWO-1:0] lh_msgs = lh_desc[D_MSGS+:D_TWO];
 
-      always @(posedge clk) begin
+      reg [DESC_W-1:0] cu_desc_next;
+      always @* begin
+        cu_desc_next = cu_desc_q;
         if (em_take_next) begin
-          cu_txn_q  <= lq_txn_q[lq_rd_q];
-          cu_desc_q <= lh_desc;
-          cu_resp_q <= lq_resp_q[lq_rd_q];
-          cu_sec_q  <= lq_sec_q[lq_rd_q];
-          if (em_join && nr_ends) cu_desc_q[D_MSGS+:D_TWO] <= lh_msgs >> MSG_W;
+          cu_desc_next = lh_desc;
+          if (em_join && nr_ends_q) cu_desc_next[D_MSGS+:D_TWO] = lh_msgs >> MSG_W;
         end else if (cu_advance) begin
           case (cu_step)
-            2'd1: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> MSG_W;
-            2'd2: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (2 * MSG_W);
-            2'd3: cu_desc_q[D_MSGS+:D_TWO] <= cu_msgs >> (8 * MSG_W);
+            2'd1: cu_desc_next[D_MSGS+:D_TWO] = cu_msgs >> MSG_W;
+            2'd2: cu_desc_next[D_MSGS+:D_TWO] = cu_msgs >> (2 * MSG_W);
+            2'd3: cu_desc_next[D_MSGS+:D_TWO] = cu_msgs >> (8 * MSG_W);
             default: ;
           endcase
+        end
+      end
+      wire [3:0] cu_resp_next = em_take_next ? lh_resp : cu_resp_q;
+
+      always @(posedge clk) begin
+        cu_desc_q <= cu_desc_next;
+        cu_resp_q <= cu_resp_next;
+        if (em_take_next) begin
+          cu_txn_q <= lq_txn_q[lq_rd_q];
+          cu_sec_q <= lq_sec_q[lq_rd_q];
         end
       end
 
       // Capture beats into the image of their transaction
       wire [1023:0] cap_a = sg_rdata[1024*cp_bank_q[0]+:1024];
       wire [1023:0] cap_b = sg_rdata[1024*cp_bank_q[1]+:1024];
+      reg [NIMG*2048-1:0] img_next;
       integer ie;
-      always @(posedge clk) begin
+      always @* begin
+        img_next = img_q;
         for (ie = 0; ie < NIMG; ie = ie + 1) begin
           if (cp_image_q == ie[1:0]) begin
             if (cp_valid_q[0]) begin
-              if (cp_hi_q) img_q[2048*ie+1024+:1024] <= cap_a;
-              else img_q[2048*ie+:1024] <= cap_a;
+              if (cp_hi_q) img_next[2048*ie+1024+:1024] = cap_a;
+              else img_next[2048*ie+:1024] = cap_a;
             end
-            if (cp_valid_q[1]) img_q[2048*ie+1024+:1024] <= cap_b;
+            if (cp_valid_q[1]) img_next[2048*ie+1024+:1024] = cap_b;
           end
         end
+      end
+
+      always @(posedge clk) begin
+        img_q <= img_next;
+      end
+
+      // Build the row of the next cycle from the next state, so the row outputs leave
+      // flops. They are known from the first cycle after reset in which a row is valid.
+      wire rt_busy_next = rt_pend_next[gc] && !(rt_next_valid && (rt_next_sel == gc[1:0]));
+      wire [1023:0] row_next;
+      wire [7:0] row_hdr_next;
+      wire [3:0] row_nslots_next;
+      wire row_eom_next;
+      wire cu_ends_next;
+      wire em_ends_next;
+      wire rd_next_next;
+      wire nr_same_next;
+      wire nr_ends_next;
+      wire [3:0] nr_n_next;
+      wire [3:0] nr_pos_next;
+      wire [3:0] nr_pos_end_next;
+
+      tbl_axi_in_rsp_row #(
+          .CLS(gc[1:0])
+      ) u_row (
+          .cfg_die_id(die_next),
+          .img       (img_next),
+          .cu_desc   (cu_desc_next),
+          .cu_image  (cu_image_next),
+          .cu_resp   (cu_resp_next),
+          .cu_left   (cu_left_next),
+          .cu_pos    (cu_pos_next),
+          .cu_off    (cu_off_next),
+          .gr_slots  (gr_slots_next),
+          .cu_keep   (hold_next && !rd_next_q),
+          .lh_ready  (lh_ready_next),
+          .lh_blk    (lh_desc_next[D_BLK+:40]),
+          .lh_die    (lh_desc_next[D_DIE+:8]),
+          .lh_port   (lh_desc_next[D_PORT+:2]),
+          .lh_nmsg   (lh_desc_next[D_NMSG+:5]),
+          .lh_msg    (lh_desc_next[D_MSGS+:MSG_W]),
+          .lh_image  (lh_image_next),
+          .lh_resp   (lh_resp_next),
+          .row       (row_next),
+          .row_hdr   (row_hdr_next),
+          .row_nslots(row_nslots_next),
+          .row_eom   (row_eom_next),
+          .cu_ends   (cu_ends_next),
+          .em_ends   (em_ends_next),
+          .rd_next   (rd_next_next),
+          .nr_same   (nr_same_next),
+          .nr_ends   (nr_ends_next),
+          .nr_n      (nr_n_next),
+          .nr_pos    (nr_pos_next),
+          .nr_pos_end(nr_pos_end_next)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) em_valid_q <= 1'b0;
+        else em_valid_q <= (cu_state_next == EM_EMIT) && !(em_ends_next && rt_busy_next);
+      end
+
+      always @(posedge clk) begin
+        row_q        <= row_next;
+        row_hdr_q    <= row_hdr_next;
+        row_nslots_q <= row_nslots_next;
+        row_eom_q    <= row_eom_next;
+        cu_ends_q    <= cu_ends_next;
+        em_ends_q    <= em_ends_next;
+        rd_next_q    <= rd_next_next;
+        nr_same_q    <= nr_same_next;
+        nr_ends_q    <= nr_ends_next;
+        nr_n_q       <= nr_n_next;
+        nr_pos_q     <= nr_pos_next;
+        nr_pos_end_q <= nr_pos_end_next;
       end
 
       always @(posedge clk) begin

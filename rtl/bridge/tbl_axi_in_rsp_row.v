@@ -7,38 +7,52 @@ module tbl_axi_in_rsp_row #(
     input wire [6143:0] img,
 
     // Current transaction and response
-    input wire cu_read,
+    input wire [364:0] cu_desc,
     input wire [1:0] cu_image,
+    input wire [3:0] cu_resp,
+    input wire [4:0] cu_left,
     input wire [3:0] cu_pos,
     input wire [4:0] cu_off,
-    input wire [3:0] cu_n,
-    input wire [39:0] cu_blk,
-    input wire [7:0] cu_die,
-    input wire [1:0] cu_port,
-    input wire [3:0] cu_resp,
-    input wire [4:0] cu_ext,
-    input wire [9:0] cu_tag,
-    input wire [4:0] cu_wr_left,
-    input wire [111:0] cu_wr_msgs,
+    input wire [4:0] gr_slots,
+    input wire cu_keep,
 
-    // Next read response placed behind the current one
-    input wire rd_next,
-    input wire [1:0] nr_image,
-    input wire [3:0] nr_pos,
-    input wire [39:0] nr_blk,
-    input wire [7:0] nr_die,
-    input wire [1:0] nr_port,
-    input wire [3:0] nr_resp,
-    input wire [4:0] nr_ext,
-    input wire [9:0] nr_tag,
+    // Oldest landed transaction
+    input wire lh_ready,
+    input wire [39:0] lh_blk,
+    input wire [7:0] lh_die,
+    input wire [1:0] lh_port,
+    input wire [4:0] lh_nmsg,
+    input wire [18:0] lh_msg,
+    input wire [1:0] lh_image,
+    input wire [3:0] lh_resp,
 
     output wire [1023:0] row,
-    output wire [7:0] row_hdr
+    output wire [7:0] row_hdr,
+    output wire [3:0] row_nslots,
+    output wire row_eom,
+
+    // Decisions of the emitter for this row
+    output wire cu_ends,
+    output wire em_ends,
+    output wire rd_next,
+    output wire nr_same,
+    output wire nr_ends,
+    output wire [3:0] nr_n,
+    output wire [3:0] nr_pos,
+    output wire [3:0] nr_pos_end
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "tbl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Lay out the descriptor
+  localparam integer D_MSGS = 0;
+  localparam integer D_BLK = 314;
+  localparam integer D_DIE = 354;
+  localparam integer D_PORT = 362;
+  localparam integer D_READ = 364;
+  localparam integer MSG_W = 19;
 
   // Give a read the code of the beats its data lies in, the larger one when it spans both.
   // A one-beat burst carries its code in both halves.
@@ -56,6 +70,60 @@ module tbl_axi_in_rsp_row #(
       else msg_resp = resp[1:0];
     end
   endfunction
+
+  wire cu_read = cu_desc[D_READ];
+  // The message list of the descriptor shifts as messages are sent, so the current
+  // message is always the first and the count left is kept beside it
+  wire [14:0] cu_msg = cu_desc[D_MSGS+:15];
+  wire [4:0] cu_ext = cu_msg[4:0];
+  wire [9:0] cu_tag = cu_msg[14:5];
+  wire [39:0] cu_blk = cu_desc[D_BLK+:40];
+  wire [7:0] cu_die = cu_desc[D_DIE+:8];
+  wire [1:0] cu_port = cu_desc[D_PORT+:2];
+  wire cu_last_msg = cu_read ? (cu_left <= 5'd1) : (cu_left <= 5'd8);
+
+  // Send the rest of the current read response, up to a full row
+  wire [5:0] cu_rest = 6'd1 + {1'b0, cu_ext} - {1'b0, cu_off};
+  assign cu_ends = cu_rest <= 6'd8;
+  wire [3:0] cu_n = cu_ends ? cu_rest[3:0] : 4'd8;
+
+  // Find the next read response, in this transaction or, after its last one, at the
+  // head of the landed queue once its beats are in the image
+  assign nr_same = !cu_last_msg;
+  wire [39:0] nr_blk = nr_same ? cu_blk : lh_blk;
+  wire [7:0] nr_die = nr_same ? cu_die : lh_die;
+  wire [1:0] nr_port = nr_same ? cu_port : lh_port;
+  wire [MSG_W-1:0] nr_msg = nr_same ? cu_desc[D_MSGS+MSG_W+:MSG_W] : lh_msg;
+  wire [3:0] nr_resp = nr_same ? cu_resp : lh_resp;
+  wire [1:0] nr_image = nr_same ? cu_image : lh_image;
+  wire [9:0] nr_tag = nr_msg[14:5];
+  wire [4:0] nr_ext = nr_msg[4:0];
+  assign nr_pos = nr_msg[18:15];
+  assign nr_pos_end = nr_pos + nr_ext[3:0];
+  wire [5:0] nr_total = 6'd1 + {1'b0, nr_ext};
+  wire [3:0] nr_room = 4'd8 - cu_n;
+  assign nr_ends = nr_total <= {2'b00, nr_room};
+  assign nr_n = nr_ends ? nr_total[3:0] : nr_room;
+  wire nr_last = nr_same ? (cu_left <= 5'd2) : (lh_nmsg == 5'd1);
+
+  // Start the next response in the free slots of the row when the message group
+  // stays within the largest message. A row ends at most one transaction, because
+  // one retire a cycle is shared by the classes.
+  wire [5:0] gr_total = {1'b0, gr_slots} + {2'b00, cu_n} + nr_total;
+  wire nr_avail = nr_same || (lh_ready && !(nr_last && nr_ends));
+  wire nr_want = cu_read && cu_ends && (cu_n != 4'd8) && nr_avail &&
+      (gr_total <= TBL_MSG_MAX_SLOTS[5:0]);
+
+  // Keep a row that waits for its source unchanged, even when the next response
+  // becomes ready meanwhile
+  assign rd_next = nr_want && !cu_keep;
+  wire [3:0] rd_n = cu_n + (rd_next ? nr_n : 4'd0);
+  wire rd_eom = cu_ends && !(rd_next && !nr_ends);
+  wire rd_ends = cu_ends && (cu_last_msg || (rd_next && nr_same && nr_ends && nr_last));
+  assign em_ends = cu_read ? rd_ends : cu_last_msg;
+
+  assign row_nslots = !cu_read ? ((cu_left > 5'd8) ? 4'd8 : cu_left[3:0]) : rd_n;
+  assign row_eom = !cu_read || rd_eom;
 
   wire [1:0] cu_code = cu_read ? msg_resp(cu_resp, cu_pos, cu_ext) : cu_resp[1:0];
   wire [1:0] nr_code = msg_resp(nr_resp, nr_pos, nr_ext);
@@ -138,8 +206,8 @@ module tbl_axi_in_rsp_row #(
   genvar gk;
   generate
     for (gk = 0; gk < 8; gk = gk + 1) begin : g_wr
-      wire [13:0] wr_msg = cu_wr_msgs[14*gk+:14];
-      assign wr_row[128*gk+:128] = ({1'b0, gk[3:0]} >= cu_wr_left) ? 128'd0 : {
+      wire [13:0] wr_msg = cu_desc[D_MSGS+MSG_W*gk+5+:14];
+      assign wr_row[128*gk+:128] = ({1'b0, gk[3:0]} >= cu_left) ? 128'd0 : {
         32'd0,
         cu_blk,
         wr_msg[13:10],
