@@ -2141,6 +2141,7 @@ module tb_endpoint;
   `include "dv/tb/tbl_tb_ep_fault_tests.svh"
   `include "dv/tb/tbl_tb_ep_class_tests.svh"
   `include "dv/tb/tbl_tb_ep_review_tests.svh"
+  `include "dv/tb/tbl_tb_corner_tests.svh"
 
   initial begin
     int value;
