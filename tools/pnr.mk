@@ -8,6 +8,9 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 # fewer than four cores
 PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n >= 4 ? n / 2 : 1 )))
 PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n / $(PNR_JOBS) > 0 ? n / $(PNR_JOBS) : 1 )))
+# Stage layouts are removed once a unit is checked, keeping its final layout,
+# netlist and reports, since a large unit leaves several GB of them
+PNR_KEEP_STAGES ?= no
 # Flow variables that hold the design, its constraints, corners and checks,
 # which no row may change, and the least hold margin a row may ask for
 PNR_FIXED_SETTINGS = PLATFORM DESIGN_NAME DESIGN_NICKNAME VERILOG_FILES SYNTH_NETLIST_FILES \
@@ -110,6 +113,10 @@ pnr-unit:
 	status=0; (cd $$out/eq && $(EQUIV) --config job.yaml > eq.log 2>&1) || status=$$?; \
 	if [ $$status = 0 ]; then echo "equivalence proved" > $$out/equivalence.txt; \
 	else echo "equivalence not proved, exit status $$status" > $$out/equivalence.txt; fi; \
+	if [ "$(PNR_KEEP_STAGES)" != yes ]; then \
+	  results=$$out/flow/results/asap7/$$module/base; \
+	  rm -f $$results/[1-5]_*.odb $$results/6_1_*.odb $$results/6_1_*.gds $$results/route.guide \
+	    $$results/6_final.def $$results/6_final.spef; fi; \
 	step ""; \
 	cat $$out/equivalence.txt; \
 	echo "pnr: $$unit: seconds per step at $(PNR_CORES) cores:" $$(tr '\n' ',' < $$out/times.txt)
