@@ -23,8 +23,9 @@ The twelfth holds the review of a third arbiter rule, which orders the sources
 by weighted service counters, worked by hand and in a cycle model of the
 drafted rule. The thirteenth holds the review of a drafted second-grant rule
 for the transmit arbiter, and the fourteenth that of a drafted idle-close rule
-for the inbound bridge's write bursts. Each says for each case whether the
-design has been changed.
+for the inbound bridge's write bursts. The fifteenth holds the review of the
+changes made so that every unit layout passes. Each says for each case whether
+the design has been changed.
 
 Test names refer to ``dv/tests/tests.txt``. A model is run by ``make model``.
 
@@ -1371,3 +1372,147 @@ the changes given in the Fix column.
        taken in 80% of cycles reaches.
      - the bridge checker, with an assertion of the timer rule itself and of
        the bound, and the ``axi_in`` case of S1
+
+Review of the layout repairs
+----------------------------
+
+The reviewed changes re-time or re-place the units whose layouts missed in
+``make pnr``, and move the logic that lay between units into units of their
+own. One change alters the cycle timing at unit ports and was reviewed from its
+draft: the receive buffer's staged rows are registered in the tail-row gather
+instead of the row-write queue. Nothing changes at the receive buffer's own
+ports. The others were reviewed from their commits, with the flow settings of
+the rows and the shared layout files checked for anything that eases a
+constraint or a check. The inbound response unit's change was also compared
+cycle by cycle with the design before it. The cases were worked by hand from
+the RTL, and nothing was laid out for this review. The layout figures below
+are those of ``make pnr-unit`` runs of the changed rows, read from their
+reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RXBUF-1
+     - If the row-write queue's checker builds its expected entries from the
+       queue's own stage selects, it can no longer fail for a fault in those
+       selects, for example a select registered from the entry one above.
+     - must fix
+     - Done. The checker keeps its own one-cycle copy of the entry selects and
+       compares each entry with the registered row pushed into it. A run on a
+       copy of the queue with a shifted stage select was not made.
+     - ``rxbuf``, ``rx_frame_held2``, ``_held3``, ``_held2_last`` and
+       ``rx_frame_malformed_random``, with the bound checker
+   * - RXBUF-2
+     - The queue gains paths from its staged-row input to its head and held
+       rows, which the port budgets time as input to output in 888 ps, on a
+       die set by its pins.
+     - must fix
+     - Done. The head and held selects are formed from registers, so the
+       input meets one AND-OR. The queue meets setup at WC with 57.5 ps to
+       spare and the gather with 1.8 ps.
+     - ``make pnr`` (``tbl_rxbuf_wq``, ``tbl_rxbuf_gather``), and the head and
+       held row assertions of the queue checker
+   * - RXBUF-3
+     - The gather takes 8,192 more registers on short paths from ``up_slots``,
+       each of which needs about the clock tree's delay in hold buffers at the
+       fast corner.
+     - note
+     - Done with the hold repair unchanged. The gather has 240,446 cells after
+       layout, against 209,079, and 29.0 ps of hold slack at BC.
+     - ``make pnr`` (``tbl_rxbuf_gather``)
+   * - RXBUF-4
+     - The checker is bound to the input that the change renames.
+     - note
+     - Done.
+     - ``make lint``, ``make elab``, ``rxbuf``
+   * - RXBUF-5
+     - The description of the row-write queue and the layout figures of the
+       gather and the queue must follow the change.
+     - note
+     - Open. The document change had not been committed when this table was
+       written.
+     - none
+   * - RXBUF-6
+     - The flat netlist is unchanged, so the receive buffer's figures of
+       ``make synth`` should move only between the gather and the queue.
+     - note
+     - Open. No synthesis figures after the change were seen.
+     - ``make synth``, both builds
+   * - RSP-1
+     - The inbound response unit builds each row, its header marks, slot count
+       and end of message a cycle ahead and sends them from flops. The change
+       was made as one that keeps the ports cycle for cycle, without a draft.
+     - note
+     - Compared. At the unit's ports the rows, slot counts, header marks,
+       message ends, retires and list takes of every cycle match the design
+       before it in five runs of the inbound bridge's unit test (``axi_in``
+       and its ``merged_status``, ``limit_held``, ``read_order`` and
+       ``four_class_writes`` cases, seed 1, Verilator). The traces hold no
+       cycle in which a row is offered while ``ib_src_ready`` is low, so a
+       held row was not compared. The reason was not analysed. The unit's
+       layout still misses setup at WC by 38.2 ps.
+     - the ``axi_in`` rows, and a new unit test case that holds
+       ``ib_src_ready`` low while a row is offered, over a group that ends in
+       a part row
+   * - FLOW-1
+     - A ``flow.NAME=VALUE`` word of a row is read after every setting of
+       ``syn/pnr/config.mk``, so a row can replace any of them, for example
+       ``SDC_FILE``, ``HOLD_SLACK_MARGIN``, ``POST_CTS_TCL`` (the second hold
+       repair) or the Liberty files of a corner, and ``syn/pnr/report.py``
+       does not show which words a row sets. No row uses one of these.
+     - must fix
+     - Open. The layout target should refuse a word that names a variable of
+       the constraints, corners, margins or hold repair, or the report should
+       print each row's words.
+     - a ``make pnr-unit`` run of a row with such a word, which must fail
+   * - FLOW-2
+     - The row stores take a macro fence, a clock pin at the middle of the
+       bottom edge and a clock tree built without regard to the data paths
+       (``CTS_ARGS=-no_timing``). The default tree options that this replaces
+       are always on in the router's tree builder, so nothing is eased. The
+       fence is given in absolute microns of today's die, which follows the
+       cell area, so an RTL change can move the die edge past it.
+     - note
+     - Accepted. The layouts with these settings had not finished when this
+       table was written.
+     - ``make pnr`` (``tbl_tx_rowram``, ``switch.tbl_tx_rowram``)
+   * - FLOW-3
+     - The outbound trackers take a macro halo of 10 um, the write tracker a
+       core utilization of 40%, and a hook that moves each register-file macro
+       by at most a track and a half so that its pins lie between two M5
+       tracks. These are floorplan settings and ease no check. With the halo
+       alone the read tracker routed clean, but its equivalence proof ran out
+       of time,
+       because synthesis joined the ready queue's distance registers, which
+       differ by constants. The queue now keeps one write pointer, which
+       keeps the ports cycle for cycle, because each entry's distance was its
+       index less that pointer.
+     - note
+     - Done in the RTL and the rows. The read tracker passes, with 225.2 ps
+       of setup slack at WC and 17.5 ps of hold at BC. The write tracker's
+       layout had not finished when this table was written.
+     - ``make pnr`` (``tbl_axi_out_rtrk``, ``tbl_axi_out_wtrk``), the
+       ``axi_out`` rows
+   * - FLOW-4
+     - The port budgets of two units do not add up to one cycle, and a unit
+       without registers (the slot map, the completion steering, the glue
+       units, and the queue's new staged-row paths) is given 888 ps between
+       two others that each assume their neighbour spends 667 ps. The unit
+       layouts therefore do not time the paths that cross such a unit, and
+       ``make synth`` of the whole build remains their only timing.
+     - note
+     - Accepted. Stated here.
+     - ``make synth``
+   * - FLOW-5
+     - The gate-level checks added to ``make pnr`` make it fail unless both
+       builds pass, also when the netlist is missing. Nothing in them eases a
+       layout check.
+     - note
+     - Accepted.
+     - ``make pnr``
