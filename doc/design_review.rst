@@ -1435,8 +1435,7 @@ reports.
      - The description of the row-write queue and the layout figures of the
        gather and the queue must follow the change.
      - note
-     - Open. The document change had not been committed when this table was
-       written.
+     - Done in the design description and the synthesis page.
      - none
    * - RXBUF-6
      - The flat netlist is unchanged, so the receive buffer's figures of
@@ -1472,15 +1471,20 @@ reports.
        print each row's words.
      - a ``make pnr-unit`` run of a row with such a word, which must fail
    * - FLOW-2
-     - The row stores take a macro fence, a clock pin at the middle of the
-       bottom edge and a clock tree built without regard to the data paths
+     - The switch port's row store takes a macro fence, a clock pin at the
+       middle of the bottom edge and a clock tree built without regard to the
+       data paths
        (``CTS_ARGS=-no_timing``). The default tree options that this replaces
        are always on in the router's tree builder, so nothing is eased. The
        fence is given in absolute microns of today's die, which follows the
-       cell area, so an RTL change can move the die edge past it.
+       cell area, so an RTL change can move the die edge past it. The option
+       ``-no_timing`` belongs to the router alone and now stands in
+       ``syn/pnr/units.txt`` rather than in ``tools/``.
      - note
-     - Accepted. The layouts with these settings had not finished when this
-       table was written.
+     - Open. The switch port's row store meets setup at WC with 109.0 ps to
+       spare but misses hold by 6.7 ps at WC and 25.9 ps at BC. The
+       endpoint's row is unchanged and still misses (setup -89.2 ps, hold
+       -13.4 ps).
      - ``make pnr`` (``tbl_tx_rowram``, ``switch.tbl_tx_rowram``)
    * - FLOW-3
      - The outbound trackers take a macro halo of 10 um, the write tracker a
