@@ -615,6 +615,215 @@ module tb_axi_in;
   end
 
   // ---------------------------------------------------------------------------
+  // Response rows held by the link
+  // ---------------------------------------------------------------------------
+
+  // Cycles each row waits with ready low before it is taken, in turn per class
+  localparam int HOLD_TURNS = 16;
+  localparam int HOLD_CYCLES[HOLD_TURNS] = '{1, 2, 0, 3, 1, 6, 2, 0, 1, 4, 2, 1, 9, 0, 2, 3};
+  // Raise ready for one cycle after this many cycles without a row, so that a source that
+  // offers rows only with ready high still drains and the hold counts stay at zero
+  localparam int HOLD_PROBE = 16;
+
+  bit hold_on = 1'b0;
+  bit [3:0] hold_mask = '0;
+  bit [3:0] hold_seen = '0;
+  int hold_turn[4];
+  int hold_want[4];
+  int hold_len[4];
+  int hold_idle[4];
+  bit [1023:0] hold_row[4];
+  bit [3:0] hold_nslots[4];
+  bit [7:0] hold_hdr[4];
+  bit hold_eom[4];
+  int group_rows[4];
+  int group_hdrs[4];
+  bit group_read[4];
+
+  // Hold cover counts
+  int hv_cycles = 0;
+  int hv_len[4] = '{0, 0, 0, 0};  // holds of 1, 2, and 3 or more cycles
+  int hv_mid = 0;  // cycles held on a row before the last of its group
+  int hv_group_part = 0;  // part rows held at the end of a group of several reads
+  int hv_write = 0;  // cycles held on a row of write responses
+  int hv_beside = 0;  // cycles one class is held while another takes a row
+  int hv_multi = 0;  // cycles two or more classes are held
+  int hv_rows = 0;
+
+  function automatic void hold_start(input bit [3:0] mask);
+    for (int c = 0; c < 4; c++) begin
+      hold_turn[c]  = 0;
+      hold_want[c]  = HOLD_CYCLES[(5*c)%HOLD_TURNS];
+      hold_len[c]   = 0;
+      hold_idle[c]  = 0;
+      group_rows[c] = 0;
+      group_hdrs[c] = 0;
+      group_read[c] = 1'b0;
+    end
+    hold_seen = '0;
+    hold_mask = mask;
+    hold_on   = 1'b1;
+  endfunction
+
+  // Check the rows held in the last cycle, count this cycle's holds and pick the next ready
+  function automatic logic [3:0] hold_next();
+    logic [3:0] ready;
+    logic [3:0] held;
+    logic [3:0] taken;
+    held  = '0;
+    taken = '0;
+    for (int c = 0; c < 4; c++) begin
+      bit [3:0] n;
+      n = ib_src_nslots[4*c+:4];
+
+      // Compare a held row with the one offered a cycle before
+      if (hold_seen[c]) begin
+        check(
+            ib_src_valid[c] && ib_src_row[1024*c+:1024] == hold_row[c] &&
+                n == hold_nslots[c] && ib_src_hdr[8*c+:8] == hold_hdr[c] &&
+                ib_src_eom[c] == hold_eom[c],
+            $sformatf("class %0d: row held at cycle %0d dropped or changed", c, cycle - 1));
+      end
+      hold_seen[c]   = ib_src_valid[c] && !ib_src_ready[c];
+      hold_row[c]    = ib_src_row[1024*c+:1024];
+      hold_nslots[c] = n;
+      hold_hdr[c]    = ib_src_hdr[8*c+:8];
+      hold_eom[c]    = ib_src_eom[c];
+
+      if (ib_src_valid[c] && !ib_src_ready[c]) begin
+        // Count a held cycle
+        held[c] = 1'b1;
+        hv_cycles++;
+        hold_len[c]++;
+        if (!ib_src_eom[c]) hv_mid++;
+        if (group_rows[c] == 0 && ib_src_row[1024*c+:2] == 2'd3) hv_write++;
+        ready[c] = (hold_len[c] >= hold_want[c]);
+      end else if (ib_src_valid[c]) begin
+        // Count a taken row and its group
+        taken[c] = 1'b1;
+        hv_rows++;
+        if (group_rows[c] == 0) group_read[c] = (ib_src_row[1024*c+:2] == 2'd2);
+        group_rows[c]++;
+        for (int k = 0; k < 8; k++) if (k < int'(n) && ib_src_hdr[8*c+k]) group_hdrs[c]++;
+        if (ib_src_eom[c]) begin
+          if (hold_len[c] > 0 && n < 8 && group_rows[c] > 1 && group_hdrs[c] > 1 && group_read[c])
+            hv_group_part++;
+          group_rows[c] = 0;
+          group_hdrs[c] = 0;
+        end
+        if (hold_len[c] > 0) hv_len[(hold_len[c]>3)?3 : hold_len[c]]++;
+        hold_len[c]  = 0;
+        hold_idle[c] = 0;
+        hold_turn[c]++;
+        hold_want[c] = HOLD_CYCLES[(hold_turn[c]+5*c)%HOLD_TURNS];
+        ready[c] = (hold_want[c] == 0);
+      end else begin
+        hold_idle[c]++;
+        ready[c] = (hold_want[c] == 0) || (hold_idle[c] % HOLD_PROBE == 0);
+      end
+      if (!hold_mask[c]) ready[c] = 1'b1;
+    end
+    if (held != 0 && taken != 0) hv_beside++;
+    if ($countones(held) > 1) hv_multi++;
+    return ready;
+  endfunction
+
+  // Hold response rows for 1 to 9 cycles: single reads of every size, groups of
+  // contiguous reads that end in a part row, and reads and writes of every class back to back
+  localparam int HELD_MIN_CYCLES = 200;
+  localparam int HELD_MIN_EACH = 10;
+  task automatic held_rows();
+    int sent;
+    int answered;
+    $display("tb_axi_in: response rows held by the link");
+    req_ready_pct = 100;
+    hbm_ready_pct = 100;
+    sent = 0;
+    answered = n_responses;
+    hold_start(4'hF);
+
+    // Send single reads of 1 to 16 slots, one block each
+    for (int i = 0; i < 128; i++) begin
+      bit [1:0] vc;
+      bit [1:0] port;
+      vc   = 2'(i % 4);
+      port = 2'((i / 4) % 4);
+      send_msg(1'b1, vc, port, region(1'b1, vc, port) | 48'(256 * i), 1 + (7 * i) % 16, 1'b0, 1'b0);
+      sent++;
+      if (i % 8 == 7) repeat ($urandom_range(20)) @(posedge clk);
+    end
+    drain("single reads held", 20000);
+    $display("tb_axi_in:   single reads: %0d rows taken, %0d cycles held", hv_rows, hv_cycles);
+
+    // Send groups of two to four contiguous reads in one block
+    for (int b = 0; b < 160; b++) begin
+      bit [1:0] vc;
+      bit [1:0] port;
+      bit [47:0] block;
+      int at;
+      int left;
+      vc = 2'(b % 4);
+      port = 2'((b / 4) % 4);
+      block = region(1'b1, vc, port) | 48'(256 * (128 + b));
+      at = $urandom_range(4);
+      left = $urandom_range(4, 16 - at);
+      for (int m = 0; m < 4 && left > 0; m++) begin
+        int n;
+        n = (m == 3) ? left : $urandom_range(1, (left > 1) ? left - 1 : 1);
+        send_msg(1'b1, vc, port, block + 48'(16 * at), n, 1'b0, 1'b0);
+        sent++;
+        at += n;
+        left -= n;
+      end
+      if (b % 10 == 9) repeat ($urandom_range(20)) @(posedge clk);
+    end
+    drain("read groups held", 40000);
+    $display("tb_axi_in:   read groups: %0d part rows held at the end of a group", hv_group_part);
+
+    // Send reads and writes of every class in turn, holding one class and then all four
+    for (int phase = 0; phase < 5; phase++) begin
+      hold_mask = (phase < 4) ? 4'(1 << phase) : 4'hF;
+      for (int i = 0; i < 80; i++) begin
+        bit [1:0] vc;
+        bit [1:0] port;
+        bit read;
+        vc   = 2'(i % 4);
+        port = 2'($urandom());
+        read = (i % 3 != 0);
+        send_msg(read, vc, port, region(read, vc, port) | 48'(256 * (512 + 80 * phase + i)),
+                 read ? $urandom_range(1, 16) : $urandom_range(1, 4), 1'b0, 1'b0);
+        sent++;
+      end
+      drain($sformatf("classes back to back, hold mask %b", hold_mask), 20000);
+    end
+    check_memory("held rows");
+    hold_on  = 1'b0;
+
+    // Report the holds and require each kind
+    answered = n_responses - answered;
+    $display("tb_axi_in:   %0d responses to %0d requests, %0d rows taken, %0d cycles held",
+             answered, sent, hv_rows, hv_cycles);
+    $display("tb_axi_in:   holds of 1, 2, 3 or more cycles: %0d %0d %0d", hv_len[1], hv_len[2],
+             hv_len[3]);
+    $display("tb_axi_in:   held cycles before a group's last row %0d, on write responses %0d",
+             hv_mid, hv_write);
+    $display("tb_axi_in:   held cycles beside a row taken %0d, with two or more classes held %0d",
+             hv_beside, hv_multi);
+    check(answered == sent, $sformatf("%0d responses to %0d requests", answered, sent));
+    check(hv_cycles >= HELD_MIN_CYCLES, $sformatf(
+          "%0d cycles with a row offered and ready low, %0d required", hv_cycles, HELD_MIN_CYCLES));
+    check(hv_len[1] >= HELD_MIN_EACH && hv_len[2] >= HELD_MIN_EACH && hv_len[3] >= HELD_MIN_EACH,
+          "a hold length was not reached");
+    check(hv_mid >= HELD_MIN_EACH, "no row before a group's last was held");
+    check(hv_group_part >= HELD_MIN_EACH, "no part row that ends a read group was held");
+    check(hv_write >= HELD_MIN_EACH, "no row of write responses was held");
+    check(hv_beside >= HELD_MIN_EACH && hv_multi >= HELD_MIN_EACH,
+          "no class was held beside another class's traffic");
+    req_ready_pct = 90;
+    hbm_ready_pct = 80;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Response monitor
   // ---------------------------------------------------------------------------
 
@@ -764,7 +973,8 @@ module tb_axi_in;
         end
       end
     end
-    for (int c = 0; c < 4; c++) ib_src_ready[c] <= ($urandom_range(99) < src_ready_pct[c]);
+    if (hold_on) ib_src_ready <= hold_next();
+    else for (int c = 0; c < 4; c++) ib_src_ready[c] <= ($urandom_range(99) < src_ready_pct[c]);
   end
 
   // ---------------------------------------------------------------------------
@@ -2012,6 +2222,7 @@ module tb_axi_in;
       else if (test_name == "read_order") read_order();
       else if (test_name == "limit_held") limit_held();
       else if (test_name == "four_class_writes") four_class_writes();
+      else if (test_name == "held_rows") held_rows();
       else check(1'b0, $sformatf("unknown test %s", test_name));
       $display("tb_axi_in: %0d checks, %0d errors", checks, errors);
       if (errors > 0) $fatal(1);
