@@ -711,7 +711,8 @@ module tb_axi_in;
           group_rows[c] = 0;
           group_hdrs[c] = 0;
         end
-        if (hold_len[c] > 0) hv_len[(hold_len[c]>3)?3 : hold_len[c]]++;
+        if (hold_len[c] > 3) hv_len[3]++;
+        else if (hold_len[c] > 0) hv_len[hold_len[c]]++;
         hold_len[c]  = 0;
         hold_idle[c] = 0;
         hold_turn[c]++;
@@ -728,10 +729,13 @@ module tb_axi_in;
     return ready;
   endfunction
 
-  // Hold response rows for 1 to 9 cycles: single reads of every size, groups of
-  // contiguous reads that end in a part row, and reads and writes of every class back to back
+  // Floors of the hold counts, set well below what the turns give on these requests, so that
+  // the case fails if its rows stop being held
   localparam int HELD_MIN_CYCLES = 200;
   localparam int HELD_MIN_EACH = 10;
+
+  // Hold response rows for 1 to 9 cycles: single reads of every size, groups of
+  // contiguous reads that end in a part row, and reads and writes of every class back to back
   task automatic held_rows();
     int sent;
     int answered;
@@ -783,6 +787,7 @@ module tb_axi_in;
     // Send reads and writes of every class in turn, holding one class and then all four
     for (int phase = 0; phase < 5; phase++) begin
       hold_mask = (phase < 4) ? 4'(1 << phase) : 4'hF;
+      $display("tb_axi_in:   classes back to back, hold mask %b", hold_mask);
       for (int i = 0; i < 80; i++) begin
         bit [1:0] vc;
         bit [1:0] port;
@@ -812,13 +817,29 @@ module tb_axi_in;
     check(answered == sent, $sformatf("%0d responses to %0d requests", answered, sent));
     check(hv_cycles >= HELD_MIN_CYCLES, $sformatf(
           "%0d cycles with a row offered and ready low, %0d required", hv_cycles, HELD_MIN_CYCLES));
-    check(hv_len[1] >= HELD_MIN_EACH && hv_len[2] >= HELD_MIN_EACH && hv_len[3] >= HELD_MIN_EACH,
-          "a hold length was not reached");
-    check(hv_mid >= HELD_MIN_EACH, "no row before a group's last was held");
-    check(hv_group_part >= HELD_MIN_EACH, "no part row that ends a read group was held");
-    check(hv_write >= HELD_MIN_EACH, "no row of write responses was held");
-    check(hv_beside >= HELD_MIN_EACH && hv_multi >= HELD_MIN_EACH,
-          "no class was held beside another class's traffic");
+    for (int l = 1; l < 4; l++) begin
+      check(hv_len[l] >= HELD_MIN_EACH, $sformatf(
+            "%0d holds of %0d%s cycles, %0d required",
+            hv_len[l],
+            l,
+            (l == 3) ? " or more" : "",
+            HELD_MIN_EACH
+            ));
+    end
+    check(hv_mid >= HELD_MIN_EACH, $sformatf(
+          "%0d held cycles before a group's last row, %0d required", hv_mid, HELD_MIN_EACH));
+    check(
+        hv_group_part >= HELD_MIN_EACH, $sformatf(
+        "%0d part rows held at the end of a read group, %0d required", hv_group_part, HELD_MIN_EACH
+        ));
+    check(hv_write >= HELD_MIN_EACH, $sformatf(
+          "%0d held cycles on write responses, %0d required", hv_write, HELD_MIN_EACH));
+    check(hv_beside >= HELD_MIN_EACH && hv_multi >= HELD_MIN_EACH, $sformatf(
+          "%0d held cycles beside a row taken and %0d with two or more classes held, %0d required",
+          hv_beside,
+          hv_multi,
+          HELD_MIN_EACH
+          ));
     req_ready_pct = 90;
     hbm_ready_pct = 80;
   endtask
