@@ -37,8 +37,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
 	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time, $(PNR_CORES) cores each"
-	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I UNIT \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=UNIT PNR_CORES=$(PNR_CORES) || true
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT={} PNR_CORES=$(PNR_CORES) || true
 	@# Run the gate-level checks of both builds, whose verdict counts at the end
 	@$(GATE_MAKE) --no-print-directory gate || true
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) --units syn/pnr/units.txt
