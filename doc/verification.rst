@@ -1456,6 +1456,40 @@ capacity and each port's share of the charge within 3% of its weighted
 max-min share. ``weight_port_paced_62_full`` writes full 64-byte beats
 (17-, 9- and 5-slot messages).
 
+Corners of re-timed units
+-------------------------
+
+Units that were re-timed for layout keep their ports cycle for cycle, and
+these tests aim at the corners where a missed hazard of a changed pipeline
+would show. Each uses the scoreboard and reference model of the top-level
+testbench, and each fails if its corner is never reached.
+
+==============================  ================================================================
+Test                            Stimulus and required corner
+==============================  ================================================================
+``rsp_ready_patterns_l20``,     reads and writes of every burst length to 64 IDs while every
+``_l200``                       port's ``RREADY`` and ``BREADY`` run high, stall for 1, 2 and
+                                3 to 64 cycles, toggle every cycle and go random; stalls of
+                                each length on R and B
+``rxbuf_tail_rows_l20``,        ``VC_CAP`` of 0, 24, 200 and 7,552 and messages of 1 to 19
+``_mixed_l200``                 slots, with the far memory stopped twice; messages that end
+                                one slot into a row, long messages starting late in a row,
+                                back-to-back messages of different VCs that both end in part
+                                rows, and each VC's peak within its reservation and cap
+``rowram_all_sources_l20``      random traffic on all eight ports; full flits and flits that
+                                carry messages of three or more VCs
+``trk_out_of_order_l20``,       four IDs per port on changing classes with memory latency of 1
+``_l200``                       to 1,000 cycles; responses that overtake older requests of
+                                other IDs
+==============================  ================================================================
+
+In the inbound bridge's unit test, ``axi_in_held_rows`` holds the link's take
+of the response source low for 1 to 9 cycles while rows are offered, over
+single reads, groups of reads that end in a part row and every class in turn,
+and checks that a held row stays offered and unchanged, header marks
+included. It requires at least 200 held cycles and ten of each kind of hold.
+It passes on the response unit before and after its re-timing.
+
 Test runs in CI
 ---------------
 
