@@ -1441,7 +1441,9 @@ reports.
      - The flat netlist is unchanged, so the receive buffer's figures of
        ``make synth`` should move only between the gather and the queue.
      - note
-     - Open. No synthesis figures after the change were seen.
+     - Done. In ``make synth`` of the merged design the receive buffer's
+       worst unit is its VC lists, at -1.4 ps in the endpoint and -30.9 ps in
+       the switch port (it was the receive buffer at -336.2 ps there).
      - ``make synth``, both builds
    * - RSP-1
      - The inbound response unit builds each row, its header marks, slot count
@@ -1454,11 +1456,12 @@ reports.
        and its ``merged_status``, ``limit_held``, ``read_order`` and
        ``four_class_writes`` cases, seed 1, Verilator). The traces hold no
        cycle in which a row is offered while ``ib_src_ready`` is low, so a
-       held row was not compared. The reason was not analysed. The unit's
-       layout still misses setup at WC by 38.2 ps.
-     - the ``axi_in`` rows, and a new unit test case that holds
-       ``ib_src_ready`` low while a row is offered, over a group that ends in
-       a part row
+       held row was not compared. The new unit case holds rows for 1 to 9
+       cycles and passes on the design before and after the change, and a
+       trace of the unit's ports over it and the default case is the same in
+       both, held cycles included. With a balanced clock tree the unit's
+       layout meets setup at WC with 114.2 ps to spare.
+     - the ``axi_in`` rows and ``axi_in_held_rows``
    * - FLOW-1
      - A ``flow.NAME=VALUE`` word of a row is read after every setting of
        ``syn/pnr/config.mk``, so a row can replace any of them, for example
@@ -1466,9 +1469,10 @@ reports.
        repair) or the Liberty files of a corner, and ``syn/pnr/report.py``
        does not show which words a row sets. No row uses one of these.
      - must fix
-     - Open. The layout target should refuse a word that names a variable of
-       the constraints, corners, margins or hold repair, or the report should
-       print each row's words.
+     - Done. ``make pnr-unit`` refuses a row that sets the design, netlist,
+       constraints, utilization, corners, their Liberty files or the second
+       hold repair, or a hold margin under 20 ps. The report lists each row's
+       settings and fails a layout made for another row.
      - a ``make pnr-unit`` run of a row with such a word, which must fail
    * - FLOW-2
      - The switch port's row store takes a macro fence, a clock pin at the
@@ -1481,10 +1485,13 @@ reports.
        ``-no_timing`` belongs to the router alone and now stands in
        ``syn/pnr/units.txt`` rather than in ``tools/``.
      - note
-     - Open. The switch port's row store meets setup at WC with 109.0 ps to
-       spare but misses hold by 6.7 ps at WC and 25.9 ps at BC. The
-       endpoint's row is unchanged and still misses (setup -89.2 ps, hold
-       -13.4 ps).
+     - Partly done. The option is now named by the row word ``cts=balanced``,
+       which ``tools/pnr.mk`` turns into the router's option. With a 50 ps
+       hold margin and a second hold repair after global routing the switch
+       port's row store passes (setup 105.8 ps at WC, hold 10.9 ps at WC and
+       12.6 ps at BC). The fence is still in absolute microns. The endpoint's
+       row store still misses, after five floorplans were tried (see the
+       synthesis page).
      - ``make pnr`` (``tbl_tx_rowram``, ``switch.tbl_tx_rowram``)
    * - FLOW-3
      - The outbound trackers take a macro halo of 10 um, the write tracker a
@@ -1499,8 +1506,8 @@ reports.
        index less that pointer.
      - note
      - Done in the RTL and the rows. The read tracker passes, with 225.2 ps
-       of setup slack at WC and 17.5 ps of hold at BC. The write tracker's
-       layout had not finished when this table was written.
+       of setup slack at WC and 17.5 ps of hold at BC, and the write tracker
+       with 448.3 ps and 27.8 ps.
      - ``make pnr`` (``tbl_axi_out_rtrk``, ``tbl_axi_out_wtrk``), the
        ``axi_out`` rows
    * - FLOW-4

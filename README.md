@@ -82,8 +82,14 @@ coverage, and `make coverage` reports the lines, branches and cover points of
 that run against the test plan's 90% floors. `make formal` runs the SymbiYosys
 proofs of `dv/formal/`, and `make mutants` runs the mutant table of
 `dv/mutants/` against the unit tests. `.ci/run` runs all six. `make synth`
-synthesizes and times both builds, and `make pnr` lays out each unit alone
-with the parameter values its build gives it (both in `syn/README.rst`). `make model` runs the protocol models with rumur.
+synthesizes and times both builds at full size. `make pnr`, run after it,
+lays the design out unit by unit, because the endpoint is far past the
+40,000 cells that one layout run can take: every module that holds logic is a
+row of `syn/pnr/units.txt`, laid out alone with the parameter values its
+build gives it, from one configuration and the build's constraints, and
+proved equal to its RTL. It then runs one top-level test and a reset check
+from unknown state on each build's synthesized netlist (both in
+`syn/README.rst`). `make model` runs the protocol models with rumur.
 The house tools and their versions are described in `tools/README.rst`.
 
 The endpoint testbench runs each test from an initial block of its own. The
@@ -261,8 +267,6 @@ them without failing. Their figures are those of the measured results above.
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
   estimate of about 3,700 s there, within CI's two hours.
-- The gate-level checks of the synthesized endpoint (a short top-level test,
-  and leaving reset from X with every control output known) are not built.
 - M07 and M25, reset values of registers read only under a valid bit,
   survive and are waived with their reasons, not proved.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
