@@ -396,17 +396,6 @@ module tbl_axi_in_rsp (
         end
       end
 
-      // Find the head of the landed queue in the next cycle
-      wire lq_rd_next = lq_rd_q ^ em_take_next;
-      wire lq_to_head = nx_move && (lq_wr_q == lq_rd_next);
-      wire [1:0] lq_cnt_next = lq_cnt_q + {1'b0, nx_move} - {1'b0, em_take_next};
-      wire lh_stale_next = lc_flush || (lq_to_head ? nx_stale_q : lq_stale_q[lq_rd_next]);
-      wire [DESC_W-1:0] lh_desc_next = lq_to_head ? nx_desc_q : lq_desc_q[lq_rd_next];
-      wire [3:0] lh_resp_next = lq_to_head ? nx_resp_q : lq_resp_q[lq_rd_next];
-      wire [1:0] lh_image_next = lq_to_head ? wr_image_q : lq_image_q[lq_rd_next];
-      wire lh_ready_next = (lq_cnt_next != 2'd0) && !lh_stale_next && lh_desc_next[D_READ] &&
-          !(nx_move && (lq_wr_q == lq_rd_next));
-
       // Advance the current transaction
       reg [1:0] cu_state_next;
       reg [4:0] cu_left_next;
@@ -455,7 +444,6 @@ module tbl_axi_in_rsp (
 
       wire rt_pend_now = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
       assign rt_pend_next[gc] = em_done || rt_pend_now;
-      wire hold_next = em_valid && !ib_src_ready[gc];
       reg [4:0] gr_slots_next;
       always @* begin
         if (lc_flush) gr_slots_next = 5'd0;
@@ -540,6 +528,78 @@ module tbl_axi_in_rsp (
         img_q <= img_next;
       end
 
+      // Take the next state for the row as if no flush came in this cycle. A flush
+      // leaves the emitter idle or retiring in the next cycle, so that row is never
+      // valid, and the flush input stays off the long paths into the row flops.
+      wire ah_fire = em_valid_q && ib_src_ready[gc];
+      wire ah_done = (ah_fire && em_ends_q) || em_stale_done;
+      wire ah_take = (lq_cnt_q != 2'd0) && ((cu_state_q == EM_IDLE) || ah_done);
+      wire ah_join = ah_fire && rd_next_q && !nr_same_q;
+      wire ah_advance = ah_fire && !ah_done && (cu_state_q == EM_EMIT);
+      wire ah_hold = em_valid_q && !ib_src_ready[gc];
+      wire [7:0] ah_die = ah_hold ? die_q : cfg_die_id;
+      wire [4:0] ah_gr_slots = !ah_fire ? gr_slots_q : row_eom_q ? 5'd0 : gr_slots_q + 5'd8;
+
+      // Find the head of the landed queue. A transaction landing in this cycle is not
+      // ready in the next, so only the entries already queued are looked at.
+      wire ah_lq_rd = lq_rd_q ^ ah_take;
+      wire [DESC_W-1:0] ah_lh_desc = lq_desc_q[ah_lq_rd];
+      wire ah_lh_ready = (lq_cnt_q != {1'b0, ah_take}) && !lq_stale_q[ah_lq_rd] &&
+          ah_lh_desc[D_READ];
+
+      reg [4:0] ah_left;
+      reg [3:0] ah_pos;
+      reg [4:0] ah_off;
+      reg [1:0] ah_image;
+      always @* begin
+        ah_left  = cu_left_q;
+        ah_pos   = cu_pos_q;
+        ah_off   = cu_off_q;
+        ah_image = cu_image_q;
+        if (ah_join) begin
+          ah_left  = lh_desc[D_NMSG+:5] - {4'd0, nr_ends_q};
+          ah_pos   = nr_ends_q ? nr_pos_end_q : nr_pos_q;
+          ah_off   = nr_ends_q ? 5'd0 : {1'b0, nr_n_q};
+          ah_image = lh_image;
+        end else if (ah_take) begin
+          ah_left  = lh_desc[D_NMSG+:5];
+          ah_pos   = lh_desc[D_START+:4];
+          ah_off   = 5'd0;
+          ah_image = lh_image;
+        end else if (!ah_done && (cu_state_q == EM_EMIT)) begin
+          if (ah_fire && !cu_read) begin
+            ah_left = cu_left_q - 5'd8;
+          end else if (ah_fire && !cu_ends_q) begin
+            ah_off = cu_off_q + 5'd8;
+          end else if (ah_fire && rd_next_q && nr_ends_q) begin
+            ah_left = cu_left_q - 5'd2;
+            ah_pos  = nr_pos_end_q;
+            ah_off  = 5'd0;
+          end else if (ah_fire) begin
+            ah_left = cu_left_q - 5'd1;
+            ah_pos  = nr_pos_q;
+            ah_off  = rd_next_q ? {1'b0, nr_n_q} : 5'd0;
+          end
+        end
+      end
+
+      reg [DESC_W-1:0] ah_desc;
+      always @* begin
+        ah_desc = cu_desc_q;
+        if (ah_take) begin
+          ah_desc = lh_desc;
+          if (ah_join && nr_ends_q) ah_desc[D_MSGS+:D_TWO] = lh_msgs >> MSG_W;
+        end else if (ah_advance) begin
+          case (cu_step)
+            2'd1: ah_desc[D_MSGS+:D_TWO] = cu_msgs >> MSG_W;
+            2'd2: ah_desc[D_MSGS+:D_TWO] = cu_msgs >> (2 * MSG_W);
+            2'd3: ah_desc[D_MSGS+:D_TWO] = cu_msgs >> (8 * MSG_W);
+            default: ;
+          endcase
+        end
+      end
+      wire [3:0] ah_resp = ah_take ? lh_resp : cu_resp_q;
+
       // Build the row of the next cycle from the next state, so the row outputs leave
       // flops. They are known from the first cycle after reset in which a row is valid.
       wire rt_busy_next = rt_pend_next[gc] && !(rt_next_valid && (rt_next_sel == gc[1:0]));
@@ -559,24 +619,24 @@ module tbl_axi_in_rsp (
       tbl_axi_in_rsp_row #(
           .CLS(gc[1:0])
       ) u_row (
-          .cfg_die_id(die_next),
+          .cfg_die_id(ah_die),
           .img       (img_next),
-          .cu_desc   (cu_desc_next),
-          .cu_image  (cu_image_next),
-          .cu_resp   (cu_resp_next),
-          .cu_left   (cu_left_next),
-          .cu_pos    (cu_pos_next),
-          .cu_off    (cu_off_next),
-          .gr_slots  (gr_slots_next),
-          .cu_keep   (hold_next && !rd_next_q),
-          .lh_ready  (lh_ready_next),
-          .lh_blk    (lh_desc_next[D_BLK+:40]),
-          .lh_die    (lh_desc_next[D_DIE+:8]),
-          .lh_port   (lh_desc_next[D_PORT+:2]),
-          .lh_nmsg   (lh_desc_next[D_NMSG+:5]),
-          .lh_msg    (lh_desc_next[D_MSGS+:MSG_W]),
-          .lh_image  (lh_image_next),
-          .lh_resp   (lh_resp_next),
+          .cu_desc   (ah_desc),
+          .cu_image  (ah_image),
+          .cu_resp   (ah_resp),
+          .cu_left   (ah_left),
+          .cu_pos    (ah_pos),
+          .cu_off    (ah_off),
+          .gr_slots  (ah_gr_slots),
+          .cu_keep   (ah_hold && !rd_next_q),
+          .lh_ready  (ah_lh_ready),
+          .lh_blk    (ah_lh_desc[D_BLK+:40]),
+          .lh_die    (ah_lh_desc[D_DIE+:8]),
+          .lh_port   (ah_lh_desc[D_PORT+:2]),
+          .lh_nmsg   (ah_lh_desc[D_NMSG+:5]),
+          .lh_msg    (ah_lh_desc[D_MSGS+:MSG_W]),
+          .lh_image  (lq_image_q[ah_lq_rd]),
+          .lh_resp   (lq_resp_q[ah_lq_rd]),
           .row       (row_next),
           .row_hdr   (row_hdr_next),
           .row_nslots(row_nslots_next),
