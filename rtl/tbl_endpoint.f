@@ -55,3 +55,11 @@ rtl/bridge/tbl_axi_in_rsp_row.v
 rtl/bridge/tbl_axi_in.v
 rtl/regs/tbl_apb_regs.v
 rtl/top/tbl_endpoint.v
+rtl/link/tbl_tx_slot_map.v
+rtl/bridge/tbl_axi_out_emit.v
+rtl/bridge/tbl_axi_out_cpl_steer.v
+rtl/link/tbl_tx_debit_gate.v
+rtl/link/tbl_link_events.v
+rtl/bridge/tbl_axi_in_read_qual.v
+rtl/link/tbl_rxbuf_msg.v
+rtl/link/tbl_rxbuf_list.v

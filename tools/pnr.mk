@@ -8,6 +8,15 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 # fewer than four cores
 PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n >= 4 ? n / 2 : 1 )))
 PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n / $(PNR_JOBS) > 0 ? n / $(PNR_JOBS) : 1 )))
+# Stage layouts are removed once a unit is checked, keeping its final layout,
+# netlist and reports, since a large unit leaves several GB of them
+PNR_KEEP_STAGES ?= no
+# Flow variables that hold the design, its constraints, corners and checks,
+# which no row may change, and the least hold margin a row may ask for
+PNR_FIXED_SETTINGS = PLATFORM DESIGN_NAME DESIGN_NICKNAME VERILOG_FILES SYNTH_NETLIST_FILES \
+  SDC_FILE CORE_UTILIZATION CORNER CORNERS WC_LIB_FILES BC_LIB_FILES ADDITIONAL_LIBS \
+  ADDITIONAL_LEFS POST_CTS_TCL PNR_SETTINGS
+PNR_HOLD_MARGIN = 20
 PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS = $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -30,15 +39,20 @@ pnr:
 	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time, $(PNR_CORES) cores each"
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I UNIT \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=UNIT PNR_CORES=$(PNR_CORES) || true
+	@# Run the gate-level checks of both builds, whose verdict counts at the end
+	@$(GATE_MAKE) --no-print-directory gate || true
 	$(PYTHON) syn/pnr/report.py --dir $(PNR_DIR) --units syn/pnr/units.txt
+	@grep -qx "gate: PASS" $(GATE_DIR)/verdict.txt 2>/dev/null || \
+	  { echo "pnr: FAILED, the gate-level checks did not pass (see $(GATE_DIR))"; exit 1; }
 
 # One unit: synthesis, the stock flow, timing per corner and equivalence
 # The unit's row gives its build, module, utilization and parameter values,
 # which go to synthesis and to the equivalence reference alike. A module of
 # syn/pnr (a unit tied as its build ties it) is read after the build's files.
 # A word effort=LEVEL in the row sets the synthesis effort, medium if none,
-# and a word flow.NAME=VALUE sets the flow variable NAME for that unit alone
-# (a comma in VALUE stands for a space).
+# a word cts=balanced builds the clock tree for equal latencies rather than
+# for slack, and a word flow.NAME=VALUE sets the flow variable NAME for that
+# unit alone (a comma in VALUE stands for a space).
 pnr-unit:
 	@set -e; unit=$(PNR_UNIT); out=$(abspath $(PNR_DIR))/$$unit; \
 	row=$$(awk -v u=$$unit '!/^#/ && $$1 == u' syn/pnr/units.txt); \
@@ -46,12 +60,20 @@ pnr-unit:
 	set -- $$row; build=$$2; module=$$3; utilization=$$4; shift 4; \
 	effort=medium; parameters=; settings=; for word in "$$@"; do case $$word in \
 	  effort=*) effort=$${word#effort=};; \
-	  flow.*=*) settings="$$settings $$word";; \
+	  cts=balanced) settings="$$settings flow.CTS_ARGS=-no_timing";; \
+	  cts=*) echo "pnr: $$unit: unknown clock tree style $$word"; exit 1;; \
+	  flow.*=*) name=$${word#flow.}; name=$${name%%=*}; \
+	    case " $(PNR_FIXED_SETTINGS) " in *" $$name "*) \
+	      echo "pnr: $$unit: $$name is set for every unit and may not be set by a row"; exit 1;; esac; \
+	    if [ $$name = HOLD_SLACK_MARGIN ] && [ $${word#*=} -lt $(PNR_HOLD_MARGIN) ]; then \
+	      echo "pnr: $$unit: a hold margin under $(PNR_HOLD_MARGIN) ps eases the hold repair"; exit 1; fi; \
+	    settings="$$settings $$word";; \
 	  *) parameters="$$parameters $$word";; esac; done; \
 	test -f rtl/$$build.f -a -f syn/$$build.sdc || \
 	  { echo "pnr: $$unit: no file list or constraints for $$build"; exit 1; }; \
 	rm -rf $$out; mkdir -p $$out/eq/in; \
 	echo "$$build $$module $$utilization effort=$$effort$$parameters$$settings" > $$out/unit.txt; \
+	echo "$$row" > $$out/row.txt; \
 	files=$$out/files.f; cp rtl/$$build.f $$files; \
 	for word in $$settings; do word=$${word#flow.}; \
 	  echo "export $${word%%=*} = $$(echo $${word#*=} | tr , ' ')"; done > $$out/settings.mk; \
@@ -91,6 +113,10 @@ pnr-unit:
 	status=0; (cd $$out/eq && $(EQUIV) --config job.yaml > eq.log 2>&1) || status=$$?; \
 	if [ $$status = 0 ]; then echo "equivalence proved" > $$out/equivalence.txt; \
 	else echo "equivalence not proved, exit status $$status" > $$out/equivalence.txt; fi; \
+	if [ "$(PNR_KEEP_STAGES)" != yes ]; then \
+	  results=$$out/flow/results/asap7/$$module/base; \
+	  rm -f $$results/[1-5]_*.odb $$results/6_1_*.odb $$results/6_1_*.gds $$results/route.guide \
+	    $$results/6_final.def $$results/6_final.spef; fi; \
 	step ""; \
 	cat $$out/equivalence.txt; \
 	echo "pnr: $$unit: seconds per step at $(PNR_CORES) cores:" $$(tr '\n' ',' < $$out/times.txt)
