@@ -275,8 +275,10 @@ module tbl_axi_in_rsp (
       // Let the last row go while the previous retire leaves this cycle
       wire em_valid = em_valid_q && !lc_flush;
       wire em_fire = em_valid && ib_src_ready[gc];
-      wire rt_busy = rt_pend_q && !(rt_sel_valid && (rt_sel == gc[1:0]));
-      wire em_stale_done = (cu_state_q == EM_DONE) && !rt_busy;
+      // Take whether the class still waits to retire from a flop, set a cycle ahead from
+      // the next retire pick, so the pick stays off the paths into the row flops
+      reg rt_busy_q;
+      wire em_stale_done = (cu_state_q == EM_DONE) && !rt_busy_q;
       wire em_done = (em_fire && em_ends_q) || em_stale_done;
       wire em_join = em_fire && rd_next_q && !nr_same_q;
 
@@ -652,8 +654,13 @@ module tbl_axi_in_rsp (
       );
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) em_valid_q <= 1'b0;
-        else em_valid_q <= (cu_state_next == EM_EMIT) && !(em_ends_next && rt_busy_next);
+        if (!rst_n) begin
+          em_valid_q <= 1'b0;
+          rt_busy_q  <= 1'b0;
+        end else begin
+          em_valid_q <= (cu_state_next == EM_EMIT) && !(em_ends_next && rt_busy_next);
+          rt_busy_q  <= rt_busy_next;
+        end
       end
 
       always @(posedge clk) begin
