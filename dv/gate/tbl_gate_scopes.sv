@@ -39,11 +39,15 @@ module tbl_gate_rxbuf_wq;
   logic [2:0] wq_vc_q[16] = '{default: 3'bx};
 endmodule
 
+module tbl_gate_rxbuf_list;
+  logic rb_ram_nz_q[8] = '{default: 1'bx};
+endmodule
+
 module tbl_gate_rxbuf;
   logic [5:0] cn_req_vc = 6'bx;
-  logic rb_ram_nz_q[8] = '{default: 1'bx};
   tbl_gate_rxbuf_chk u_chk ();
   tbl_gate_rxbuf_wq u_wq ();
+  tbl_gate_rxbuf_list u_list ();
 endmodule
 
 module tbl_gate_link;
