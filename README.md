@@ -251,18 +251,22 @@ them without failing. Their figures are those of the measured results above.
 - Timing at 450 MHz is missed before layout in both builds (`make synth`;
   the worst units are named in `syn/README.rst`), though the layout
   estimate meets it. A unit's figure moves by up to about 300 ps between
-  runs after changes elsewhere.
+  runs after changes elsewhere. Because each unit is laid out against the
+  port budgets, a path that crosses a unit without registers (the slot map,
+  the completion steering, the event merge, the debit gate and the read
+  qualifiers) is timed only by `make synth`.
 - `make formal` proves the receive buffer's free list (32 rows) and replay
   order (6-bit sequence numbers) by k-induction, but the credit loop at 2 VCs
   and 6-bit counters only to a depth of 7 cycles, which is short of a credit
   round trip and a sync interval. k-induction and property directed
   reachability did not finish.
-- `make pnr` does not pass. The inbound response unit, the receive buffer's
-  tail-row gather and both row stores miss timing, on paths from an input or
-  through a deep clock tree to an output or RAM pin under the port budgets,
-  and both outbound trackers do not finish routing at the pins of their
-  register-file macros. The receive buffer's own logic between its units has
-  no module of its own, so `make pnr` does not lay it out (`syn/README.rst`).
+- `make pnr` does not pass. The endpoint's transmit row store
+  (`tbl_tx_rowram`) misses setup at the slow corner and hold at the fast
+  corner, on the paths from its staged-row inputs through the bank pick to
+  its 32 RAM macros, which cross the die and carry the write data's hold
+  buffers. Seven floorplans were tried (`syn/README.rst`). A register ahead
+  of the RAMs, which changes the unit's port timing, is not built. Every
+  other unit passes.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
