@@ -1545,6 +1545,11 @@ testbench (the four ``uc3`` tests at about 410 s each, the five ``uc4`` tests
 at 215 to 240 s and ``class_stall_isolation`` at 434 s) and ``make mutants``
 are what is left.
 
+The last ``.ci/run``, on a clean clone with 202 test runs, took about 10,400
+CPU seconds (``make test`` 8,744, ``make mutants`` 1,539) at a load of 8 to
+17, with unit layouts running beside it. That is above the 9,000 CPU seconds
+of the budget. How much of it the load added was not measured.
+
 Compiler optimization
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -96,10 +96,11 @@ The endpoint testbench runs each test from an initial block of its own. The
 Verilator models are compiled at `-O1`, and the house simulator runs every
 unit test and a set of top-level tests (`doc/verification.rst` lists the
 top-level tests it leaves to Verilator, with the reason). On a clean clone on
-8 cores, `.ci/run` passed in 1,426 s. Its `make test` ran 193 test runs in
-882 s wall and 6,393 s of CPU, 2,127 s of it building, `make lint` took 17 s,
-`make formal` 51 s of CPU and `make mutants` 821 s of CPU. The six steps need
-about 7,300 s of CPU, which gives an estimate of about 3,700 s on a 2-core
+8 cores, `.ci/run` passed in 2,940 s, with unit layouts running beside it. Its
+`make test` ran 202 test runs in 1,639 s wall and 8,744 s of CPU, 3,260 s of
+it building, `make lint` took 33 s, `make formal` 91 s of CPU and
+`make mutants` 1,539 s of CPU. The six steps took about 10,400 s of CPU on
+that loaded machine, which gives an estimate of about 5,200 s on a 2-core
 machine against CI's two hours. The 2-core time has not been measured.
 
 ## Measured results
@@ -107,8 +108,8 @@ machine against CI's two hours. The 2-core time has not been measured.
 Every figure below is printed by a test of `make test` (named in brackets), by
 `make synth` or by `make pnr`, on the tree as committed. The top-level tests
 run in Verilator; where a test also runs in the house simulator and the two
-give different figures, both are given (the layouts of units
-whose RTL has not changed since are kept, see `syn/README.rst`). The targets
+give different figures, both are given (`syn/README.rst` says which layout
+was run apart from the others). The targets
 are those of the
 requirements. Where two figures are given they are the two directions of the
 link.
@@ -173,12 +174,13 @@ link.
 | port shares at weights 4:8:16:32, 256 B writes (`weight_ratio_ports`) | 6.67, 13.33, 26.67, 53.33% | 6.68, 13.34, 26.65, 53.32% |
 | read responses per cycle, 64 B reads of one class, inbound bridge alone (`axi_in`) | 1.5 | 1.487 in Verilator, 1.485 in the house simulator |
 | mutants killed, proved equivalent or waived (`make mutants`) | 30 of 30 | 27 killed, 1 proved equivalent (M26), 2 waived (M07, M25) |
-| lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.4% of branches, every cover point hit |
-| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -142.1 ps, -336.2 ps |
-| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +102 ps, +18 ps |
-| registers, macros, area with macros, endpoint (`make synth`) | 396,712, 232, 636,013 um2 |
-| the same, switch port (`make synth`) | 179,496, 64, 285,757 um2 |
-| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 32 of the 38 units pass; 4 miss timing and 2 do not finish routing |
+| lines and branches covered, both builds (`make coverage`) | >= 90% | 99.6% of lines, 99.5% of branches, every cover point hit |
+| worst setup slack at 450 MHz, slow corner, before layout, endpoint and switch port (`make synth`) | >= 0 ps | -202.3 ps, -170.3 ps |
+| setup slack, estimate after layout, endpoint and switch port (`make synth`) | >= 0 ps | +115 ps, +20 ps |
+| registers, macros, area with macros, endpoint (`make synth`) | | 400,440, 232, 634,440 um2 |
+| the same, switch port (`make synth`) | | 179,636, 64, 286,515 um2 |
+| units laid out with every net routed, no DRC violation, no negative slack at both corners and the routed netlist proved equal (`make pnr`) | every unit | 50 of the 51 units pass; the endpoint's row store misses setup by 89.2 ps and hold by 13.4 ps |
+| synthesized netlist of each build: one top-level test, and reset from unknown state with every control output known (`make pnr`) | pass | pass in both builds (endpoint: 98 reads and 94 writes checked; 0 of 15 and 0 of 7 control outputs unknown) |
 
 Every data, order and response check of the top-level tests passes, with and
 without loss and across resets. Every sync flit is checked at the top level
@@ -270,7 +272,9 @@ them without failing. Their figures are those of the measured results above.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
-  estimate of about 3,700 s there, within CI's two hours.
+  estimate of about 5,200 s there, within CI's two hours, but its 10,400
+  CPU seconds, measured under load, are above the 9,000 that
+  `doc/verification.rst` budgets.
 - M07 and M25, reset values of registers read only under a valid bit,
   survive and are waived with their reasons, not proved.
 - The protocol models run at reduced sizes (see `model/README.rst`). The epoch
