@@ -1462,6 +1462,22 @@ reports.
        both, held cycles included. With a balanced clock tree the unit's
        layout meets setup at WC with 114.2 ps to spare.
      - the ``axi_in`` rows and ``axi_in_held_rows``
+   * - RSP-2
+     - The response unit now takes whether a class waits to retire from a
+       flop loaded with the next cycle's pick, and builds the next row as if
+       no flush came in. The second changes the row, header marks, slot count
+       and end of message that the unit drives in the cycle after a flush,
+       while its valid is low, which no consumer reads. This was not reviewed
+       independently.
+     - note
+     - Checked from the consumer's loads (the source queue loads
+       these fields only when it takes a row) and by a copy of the unit
+       before the change run beside it in the unit test, which showed no
+       difference on control outputs or valid rows over 19 runs. The unit
+       meets setup at WC with 12.5 ps to spare and has no failing endpoint
+       in ``make synth``.
+     - the ``axi_in`` rows, ``axi_in_held_rows``, ``rsp_ready_patterns_l20``,
+       ``_l200`` and ``restart_under_responses``
    * - FLOW-1
      - A ``flow.NAME=VALUE`` word of a row is read after every setting of
        ``syn/pnr/config.mk``, so a row can replace any of them, for example
@@ -1512,8 +1528,9 @@ reports.
        ``axi_out`` rows
    * - FLOW-4
      - The port budgets of two units do not add up to one cycle, and a unit
-       without registers (the slot map, the completion steering, the glue
-       units, and the queue's new staged-row paths) is given 888 ps between
+       without registers (the slot map, the completion steering, the event
+       merge, the debit gate, the read qualifiers, and the queue's new
+       staged-row paths) is given 888 ps between
        two others that each assume their neighbour spends 667 ps. The unit
        layouts therefore do not time the paths that cross such a unit, and
        ``make synth`` of the whole build remains their only timing.
