@@ -902,6 +902,14 @@ ring, so the staging read of one transaction overlaps the sending of the one
 before. The read stage asks for beats only while an image is free, counted
 from flops.
 
+The send stage works one cycle ahead. It forms its next state first and
+builds the next row, its header marks, slot count and end of message from
+that state into registers, so the source row leaves from flops. Whether a
+class waits to retire also comes from a flop, loaded with the next cycle's
+retire pick. The next row is built as if no flush came in, so the row fields
+in the cycle after a flush may differ from those of a flushed emitter, while
+the source valid is low.
+
 A write transaction is answered with up to eight write responses in one row,
 one header in each slot. The descriptor keeps the start slot of every merged
 message, so the headers are built without adding lengths. The source queue
