@@ -268,7 +268,13 @@ them without failing. Their figures are those of the measured results above.
   its 32 RAM macros, which cross the die and carry the write data's hold
   buffers. Seven floorplans were tried (`syn/README.rst`). A register ahead
   of the RAMs, which changes the unit's port timing, is not built. Every
-  other unit passes.
+  other unit passes, the receive buffer's gather with 1.8 ps and the inbound
+  response unit with 12.5 ps of setup slack at the slow corner, so a small
+  change to either may bring a miss back.
+- The gate-level top-level tests read no state inside the netlist. The
+  testbench's monitors that peek into the RTL are bound to stand-in scopes
+  there (`dv/gate/`), so only tests that check nothing through them can run
+  at gate level.
 - `CNT_PROTOCOL` counts cycles, so two malformed or dropped messages in one
   cycle count once.
 - `.ci/run` has not been timed on a 2-core machine. Its CPU time gives an
