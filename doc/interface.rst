@@ -590,8 +590,9 @@ full writes with full writes. Partial writes are never merged. Up to four
 bursts of different sources are open at a time. A burst is closed when the next
 request of its source cannot join it, when its place is taken by a fifth
 source, or when no request has joined it for 16 cycles, so a lone request is
-issued within 16 cycles of its arrival. While other writes keep the HBM write
-data queue busy, an idle write burst waits for the queue to empty. It waits at
+issued within 16 cycles of its arrival while the HBM write data queue is empty.
+While other writes keep that queue busy, an idle write burst waits for the
+queue to empty. It waits at
 most 31 cycles while other requests wait for room in that queue (when HBM takes
 W beats more slowly than the link brings them), at most 255 cycles otherwise,
 and then for room for one burst. The response is split back into one message
