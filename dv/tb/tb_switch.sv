@@ -1354,6 +1354,7 @@ module tb_switch;
   `include "dv/tb/tbl_tb_sw_share_tests.svh"
   `include "dv/tb/tbl_tb_sw_fill_tests.svh"
   `include "dv/tb/tbl_tb_sw_review_tests.svh"
+  `include "dv/tb/tbl_tb_sw_kept_full_tests.svh"
 
   initial begin
     rst_n[0] = 1'b1;
@@ -1399,6 +1400,8 @@ module tb_switch;
         window   = 30000;
         watchdog = 80000;
       end
+      "sw_weight_62_kept_full_l100": watchdog = 60000;
+      "sw_weight_255_3_17_kept_full": watchdog = 90000;
       "sw_reset_alone": msgs = 200;
       "sw_reset_midtraffic": msgs = 300;
       "sw_reset_first_cycle": msgs = 200;
@@ -1458,6 +1461,8 @@ module tb_switch;
   `TBL_TEST("sw_fill_short_w62_l100", test_fill_short_w62_l100())
   `TBL_TEST("sw_weight_255_3_17", test_review_weight_255_3_17())
   `TBL_TEST("sw_share_paced_223", test_review_share_paced_223())
+  `TBL_TEST("sw_weight_62_kept_full_l100", test_weight_62_kept_full_l100())
+  `TBL_TEST("sw_weight_255_3_17_kept_full", test_weight_255_3_17_kept_full())
   `TBL_TEST_UNKNOWN
 
 endmodule
