@@ -2142,6 +2142,7 @@ module tb_endpoint;
   `include "dv/tb/tbl_tb_ep_class_tests.svh"
   `include "dv/tb/tbl_tb_ep_review_tests.svh"
   `include "dv/tb/tbl_tb_corner_tests.svh"
+  `include "dv/tb/tbl_tb_ep_mixed_tests.svh"
 
   initial begin
     int value;
@@ -2209,6 +2210,7 @@ module tb_endpoint;
       default: if (!iso_setup() && !bridge_setup() && !fault_setup()) void'(class_setup());
     endcase
     void'(review_setup());
+    void'(mixed_setup());
     void'($value$plusargs("txns=%d", txns));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("window=%d", share_window));
@@ -2282,6 +2284,8 @@ module tb_endpoint;
   `TBL_TEST("four_class_writes_weighted", test_class_writes(1'b1, 32'h2010_0804))
   `TBL_TEST("weight_port_paced_62", test_review_port_paced_62(1'b0))
   `TBL_TEST("weight_port_paced_62_full", test_review_port_paced_62(1'b1))
+  `TBL_TEST("write_four_classes_mixed", test_mixed_writes(1'b0))
+  `TBL_TEST("write_one_class_mixed", test_mixed_writes(1'b1))
   `TBL_TEST_UNKNOWN
 
 endmodule
