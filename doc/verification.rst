@@ -1115,6 +1115,14 @@ and the ``_four_ports`` rows measure the bridge itself.
        write headers that follow one of another port are counted and must
        not be zero), and the writes must use at least 90% of the flit
        capacity from instance 0.
+   * - ``write_four_classes_mixed_l200``, ``_s2``, ``write_one_class_mixed_l200``
+     - At L = 200, ports 0 to 3 of instance 0 each keep eight writes queued,
+       INCR bursts of 128 or 256 B drawn at random (every strobe set), each
+       at a 256-byte block of its own, so that nothing merges. Port p sends
+       on class p (on class 0 in ``write_one_class_mixed_l200``). HBM 1 takes
+       every beat at once and answers within 20 cycles. Over 30,000 cycles
+       after 4,000, the writes must use at least 90% of the flit capacity
+       from instance 0, and every write must complete with OKAY and its data.
    * - ``read_wait_bound``
      - ``VC_CAP`` 512 on VC 0 and ``CLASS_LIMIT`` 8 on class 0, and the HBM
        model answers every burst after 40 cycles, so that the class's
@@ -1287,59 +1295,71 @@ relative to it, as in ``sw_uc4_weights``, and a weight of 0 counts as 1. Each
 line also gives the expected share at the full link. Unlike the figures above,
 a miss fails these tests.
 
-=============================  =================================================================
-Test                           Scenario and checks
-=============================  =================================================================
-``sw_weight_zero_vc2``         VCs 0 to 3 kept full with 10-slot write requests,
-                               ``VC_WEIGHT_LO`` 0x01000101, slots counted at the peer over
-                               6,000 cycles after 2,000 of warm-up: 25% each
-``sw_weight_zero_vc1``         the same with 0x01010001
-``sw_weight_zero_vc6``         VCs 4 to 7 kept full with 10-slot read responses,
-                               ``VC_WEIGHT_HI`` 0x01000101: 25% each
-``sw_weight_equal_17``         VCs 0 to 3 at weight 1 with 17-slot write requests, 40,000
-                               cycles: 25% each
-``sw_weight_64``               ``VC_WEIGHT_LO`` 0x40404040, 10-slot messages: 25% each
-``sw_weight_100_200_50_25``    ``VC_WEIGHT_LO`` 0x1932C864, 10-slot messages: 26.67, 53.33,
-                               13.33 and 6.67%
-``sw_weight_3_2``              VCs 0 and 1 at 3 and 2, 10-slot messages, 20,000 cycles: 60 and
-                               40%
-``sw_weight_255_3``            all eight VCs kept full with 10-slot messages, VC 0 at 255 and
-                               VCs 1 to 7 at 3, 10,000 cycles: VC 0 gets what its stream
-                               carries, and the others split the rest equally (66.67 and
-                               4.76% at the full link)
-``sw_weight_255_3_17``         the same with 17-slot messages, which one stream carries at
-                               17/3 slots a cycle
-``sw_weight_change``           the traffic of ``sw_weight_255_3`` for 12,000 cycles, then
-                               ``VC_WEIGHT_LO`` 0x01010101 and ``VC_WEIGHT_HI`` 0x80808080
-                               written under it. The window of 60,000 cycles opens 2L + 100
-                               cycles after the write: 0.194% for each of VCs 0 to 3 and
-                               24.81% for each of VCs 4 to 7
-``sw_read_charge_s1``          weights at reset, VC 0 kept full with 1-slot read requests whose
-                               response sizes are drawn from 2 to 17 slots, VC 4 with 1-slot
-                               write responses, 10,000 cycles. The charge that the peer takes
-                               on each VC (slots, or a read request's response size) is divided
-                               as the slots are above, a stream giving one message a cycle, so
-                               VC 4 must get half of the charge or else one message a cycle
-``sw_read_charge_s3``          the same on seed 3
-``sw_weight_128_1_fill``       VC 0 at 128 and VC 1 at 1, 5-slot messages, 20,000 cycles. One
-                               stream fills at most two thirds of the link, so at least 90% of
-                               the flit capacity must be used
-``sw_malformed_length``        a read response whose header asks for 6 data slots, with 2
-                               behind it and then the header of a good 5-slot message
-``sw_malformed_strobe_extra``  a partial write request of 4 data slots with 2 strobe slots
-``sw_malformed_strobe_full``   a full write request of 3 data slots with a strobe slot
-``sw_malformed_strobe_short``  a partial write request of 10 data slots with 1 strobe slot
-``sw_rx_overrun``              instance 1 holds the ready of VCs 6 and 7 while instance 0 sends
-                               411 and 88 messages of 17 slots on them, charged to the shared
-                               pool at the receiver (8,483 slots against 8,192), then releases
-                               them
-``sw_restart_flush``           instance 0 sends 9- to 17-slot messages at half the link rate to
-                               sinks that are always ready, and ``LINK_CTRL`` bit 0 is written on
-                               a random instance every 800 to 1,600 cycles, with ``INIT_QUIET``
-                               at 128
-``sw_cap_lowered``             VC 2 of instance 1 stops while instance 0 sends 60 messages of 17
-                               slots on it, then ``VC_CAP[2]`` of instance 0 is set to 100
-=============================  =================================================================
+=================================  =================================================================
+Test                               Scenario and checks
+=================================  =================================================================
+``sw_weight_zero_vc2``             VCs 0 to 3 kept full with 10-slot write requests,
+                                   ``VC_WEIGHT_LO`` 0x01000101, slots counted at the peer over
+                                   6,000 cycles after 2,000 of warm-up: 25% each
+``sw_weight_zero_vc1``             the same with 0x01010001
+``sw_weight_zero_vc6``             VCs 4 to 7 kept full with 10-slot read responses,
+                                   ``VC_WEIGHT_HI`` 0x01000101: 25% each
+``sw_weight_equal_17``             VCs 0 to 3 at weight 1 with 17-slot write requests, 40,000
+                                   cycles: 25% each
+``sw_weight_64``                   ``VC_WEIGHT_LO`` 0x40404040, 10-slot messages: 25% each
+``sw_weight_100_200_50_25``        ``VC_WEIGHT_LO`` 0x1932C864, 10-slot messages: 26.67, 53.33,
+                                   13.33 and 6.67%
+``sw_weight_3_2``                  VCs 0 and 1 at 3 and 2, 10-slot messages, 20,000 cycles: 60 and
+                                   40%
+``sw_weight_255_3``                all eight VCs kept full with 10-slot messages, VC 0 at 255 and
+                                   VCs 1 to 7 at 3, 10,000 cycles: VC 0 gets what its stream
+                                   carries, and the others split the rest equally (66.67 and
+                                   4.76% at the full link)
+``sw_weight_255_3_17``             the same with 17-slot messages, which one stream carries at
+                                   17/3 slots a cycle
+``sw_weight_255_3_17_kept_full``   the weights of ``sw_weight_255_3``, the link brought up after
+                                   they are written, all eight streams topped up to six waiting
+                                   17-slot messages every cycle, L = 20, 60,000 cycles after 3,000:
+                                   at least 90% of the flit capacity, and each share within 3% of
+                                   its weighted max-min share (75.70 and 3.47% at 7.48 slots a cycle)
+``sw_weight_62_kept_full_l100``    ``VC_WEIGHT_HI`` 0x0101013E (VC 4 at 62, the others at 1) written
+                                   before the link comes up, L = 100. Every cycle VC 4's stream is
+                                   topped up to six waiting 1-slot write responses, VC 0's to six
+                                   11-slot write requests and VC 2's to six 4-slot write requests.
+                                   Over 30,000 cycles after 3,000, at least 90% of the flit
+                                   capacity, and each share within 3% of its weighted max-min share
+                                   (VC 4 one slot a cycle, VCs 0 and 2 the rest equally)
+``sw_weight_change``               the traffic of ``sw_weight_255_3`` for 12,000 cycles, then
+                                   ``VC_WEIGHT_LO`` 0x01010101 and ``VC_WEIGHT_HI`` 0x80808080
+                                   written under it. The window of 60,000 cycles opens 2L + 100
+                                   cycles after the write: 0.194% for each of VCs 0 to 3 and
+                                   24.81% for each of VCs 4 to 7
+``sw_read_charge_s1``              weights at reset, VC 0 kept full with 1-slot read requests whose
+                                   response sizes are drawn from 2 to 17 slots, VC 4 with 1-slot
+                                   write responses, 10,000 cycles. The charge that the peer takes
+                                   on each VC (slots, or a read request's response size) is divided
+                                   as the slots are above, a stream giving one message a cycle, so
+                                   VC 4 must get half of the charge or else one message a cycle
+``sw_read_charge_s3``              the same on seed 3
+``sw_weight_128_1_fill``           VC 0 at 128 and VC 1 at 1, 5-slot messages, 20,000 cycles. One
+                                   stream fills at most two thirds of the link, so at least 90% of
+                                   the flit capacity must be used
+``sw_malformed_length``            a read response whose header asks for 6 data slots, with 2
+                                   behind it and then the header of a good 5-slot message
+``sw_malformed_strobe_extra``      a partial write request of 4 data slots with 2 strobe slots
+``sw_malformed_strobe_full``       a full write request of 3 data slots with a strobe slot
+``sw_malformed_strobe_short``      a partial write request of 10 data slots with 1 strobe slot
+``sw_rx_overrun``                  instance 1 holds the ready of VCs 6 and 7 while instance 0 sends
+                                   411 and 88 messages of 17 slots on them, charged to the shared
+                                   pool at the receiver (8,483 slots against 8,192), then releases
+                                   them
+``sw_restart_flush``               instance 0 sends 9- to 17-slot messages at half the link rate to
+                                   sinks that are always ready, and ``LINK_CTRL`` bit 0 is written on
+                                   a random instance every 800 to 1,600 cycles, with ``INIT_QUIET``
+                                   at 128
+``sw_cap_lowered``                 VC 2 of instance 1 stops while instance 0 sends 60 messages of 17
+                                   slots on it, then ``VC_CAP[2]`` of instance 0 is set to 100
+=================================  =================================================================
 
 The window of ``sw_weight_change`` opens after 2L + 100 cycles so that it
 holds no message granted under the old weights, and it is not shorter because

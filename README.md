@@ -165,6 +165,10 @@ link.
 | flit capacity used beside a paced weight-62 VC of one-slot messages, switch build, L = 400 and 100 (`sw_fill_short_w62_l400`, `_l100`) | >= 90%, each share within 3% of its weighted max-min share | 98.34%, 93.51%, every share met |
 | the same with a paced weight-223 VC in a fixed draw of eight VCs, L = 200 (`sw_share_paced_223`) | >= 90%, each share within 3% | 95.02%, every share met |
 | VC 0's share at weight 255 beside seven VCs at 3, 17-slot messages, switch build (`sw_weight_255_3_17`) | 81.74% (what its stream carries) | 57.72% |
+| VC 0's share at weight 255 beside seven VCs at 3, all kept full with 17-slot messages, L = 20 (`sw_weight_255_3_17_kept_full`) | 75.70% (what its stream carries), 3.47% each | 53.80%, 6.60% each |
+| flit capacity used beside VC 4 at weight 62 kept full with 1-slot messages and two weight-1 VCs of 11- and 4-slot writes, L = 100 (`sw_weight_62_kept_full_l100`) | >= 90%, VC 4 all it offers | 55.25%, VC 4 23.48% of the slots where its offer is 24.13% |
+| flit capacity used, four classes of 128 and 256 B writes, L = 200 (`write_four_classes_mixed_l200`, `_s2`) | >= 90% | 84.29%, 84.41% |
+| the same with one class (`write_one_class_mixed_l200`) | >= 90% | 90.36% |
 | flit capacity used, four classes of saturated 256 B writes, L = 100, VC weights at reset and 4:8:16:32 (`four_class_writes_l100`, `four_class_writes_w4_8_16_32_l100`) | >= 90% | 99.80% (112.7 B a cycle at HBM), 96.76% (107.3 B) |
 | VC shares in the second of those (`four_class_writes_w4_8_16_32_l100`) | within 3% of its weight | 6.80, 13.50, 26.99, 52.71% |
 | flit capacity used with port 0 at weight 62 sending paced 16 B reads beside three ports of writes on one VC (`weight_port_paced_62`, `_full`) | >= 90% | 52.03%, 60.58% |
@@ -217,11 +221,23 @@ them without failing. Their figures are those of the measured results above.
   meets every share.
 - A VC at weight 255 beside seven at 3, all with 17-slot messages, gets far
   less than its stream carries and the weight-3 VCs far more
-  (`sw_weight_255_3_17`, and `tx_packer_switch_stream_limited` in the packer
-  testbench). This missed before the second-grant rule was changed too.
+  (`sw_weight_255_3_17`, `sw_weight_255_3_17_kept_full`, and
+  `tx_packer_switch_stream_limited` in the packer testbench). This missed before the second-grant rule was changed too.
   While the heavy VC writes a message it is not in the near reference, so
   the light VCs pair up on the second grant and take its grant room. With
   10-slot messages (`sw_weight_255_3`) the shares are met.
+- Beside a VC at weight 62 kept full with one-slot messages, the link runs
+  at about half its capacity while two weight-1 VCs have whole messages and
+  credit (`sw_weight_62_kept_full_l100`). The heavy VC is the first pick
+  nearly every cycle, and while another whole message waits behind its offer
+  it holds the second grant back from every source that is not near its
+  counter.
+- Four classes of 128 and 256 B writes between two endpoints fill about 84%
+  of the link at L = 200, where one class fills 90%
+  (`write_four_classes_mixed_l200`, `_s2`). At the far side the inbound
+  parser leaves its VC after a header that closes a burst waits for room in
+  the write data queue, and that VC's slots stay in the receive buffer until
+  it returns, so the sender waits for credit.
 - Weighted VC shares at weights 4:8:16:32 miss at the endpoint's far side
   and at the requester (`weight_vcs_at_peer_l100`, `weight_ratio_vcs`). The
   inbound bridge now writes four classes at the link's rate in its own
